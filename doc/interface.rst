@@ -1,0 +1,536 @@
+Interface specification
+=======================
+
+unalaska-tm is an egress traffic manager for one Ethernet port. Packets arrive
+on an AXI4-Stream slave, are admitted into a shared buffer of 2,048 cells of
+128 bytes against per-class pools, wait in one of 64 queues, and leave on an
+AXI4-Stream master in the order chosen by a two-level scheduler. Each queue
+belongs to one of eight classes through a run-time map. Software sets every
+pool, threshold, weight and rate through APB4 registers.
+
+This document is the reference for everything seen at the ports and the
+registers. The testbench's reference model is written from it, and where the
+RTL and this text disagree, this text decides which is fixed.
+
+Sizes
+-----
+
+All widths follow from three sizes. The formal size is built from the same RTL
+with the macro ``UTM_SMALL`` defined.
+
+==========================  ==========  ==========
+Parameter                   Full size   Formal size
+==========================  ==========  ==========
+Cells (``NumCells``)        2,048       16
+Queues (``NumQueues``)      64          4
+Classes (``NumClasses``)    8           2
+Longest packet (bytes)      9,216       512
+Shortest packet (bytes)     64          64
+==========================  ==========  ==========
+
+A cell holds 128 bytes, which are eight beats of 16 bytes. A packet of ``L``
+bytes occupies ``cells(L) = (L + 127) >> 7`` cells and ``beats(L) = (L + 15) >> 4``
+beats. Cell counts and thresholds are 12-bit values at full size.
+
+Ports
+-----
+
+==================  ====  =====  ===============================================
+Port                Dir   Width  Meaning
+==================  ====  =====  ===============================================
+clk                 in    1      The only clock, about 450 MHz
+rst_n               in    1      Synchronous reset, active low
+s_axis_tvalid       in    1      Ingress beat valid
+s_axis_tready       out   1      Ingress beat accepted when both are high
+s_axis_tdata        in    128    Ingress data, byte 0 in bits 7:0
+s_axis_tkeep        in    16     Ingress byte enables, checked on the last beat
+s_axis_tlast        in    1      Last beat of a packet
+s_axis_tuser        in    23     Queue, class and declared length, first beat
+m_axis_tvalid       out   1      Egress beat valid
+m_axis_tready       in    1      Egress beat accepted when both are high
+m_axis_tdata        out   128    Egress data
+m_axis_tkeep        out   16     Egress byte enables
+m_axis_tlast        out   1      Last beat of a packet
+m_axis_tuser        out   9      Queue and class of the packet
+pause_tx            out   8      XOFF per class, to the sources
+pause_rx            in    8      Pause per class from the link partner
+psel                in    1      APB4 select
+penable             in    1      APB4 enable
+pwrite              in    1      APB4 write
+paddr               in    12     APB4 byte address
+pwdata              in    32     APB4 write data
+pstrb               in    4      APB4 write byte strobes
+pprot               in    3      APB4 protection, ignored
+prdata              out   32     APB4 read data
+pready              out   1      APB4 ready
+pslverr             out   1      APB4 error
+irq                 out   1      OR of the enabled sticky error bits
+==================  ====  =====  ===============================================
+
+.. table:: TUSER fields
+
+   ============  ========  ==============  =============================================
+   Signal        Bits      Field           Meaning
+   ============  ========  ==============  =============================================
+   s_axis_tuser  5:0       queue           Destination queue
+   s_axis_tuser  8:6       class           Class the source believes the queue has
+   s_axis_tuser  22:9      length          Declared packet length in bytes
+   m_axis_tuser  5:0       queue           Queue the packet left from
+   m_axis_tuser  8:6       class           Class the packet was charged to
+   ============  ========  ==============  =============================================
+
+At the formal size only the low bits of the queue and class fields are used and
+the rest are ignored. Unused pause bits are zero on ``pause_tx`` and ignored on
+``pause_rx``.
+
+Clock and reset
+---------------
+
+The block has one clock domain, and ``rst_n`` resets all of it, so there is no
+partial reset. While ``rst_n`` is low, ``s_axis_tready``, ``m_axis_tvalid``,
+``pready``, ``pslverr``, ``pause_tx`` and ``irq`` are low, and no port accepts a
+transfer. Every queue, counter, register and pending operation is cleared, and
+every register field returns to the reset value in the register table.
+Packets in the buffer are lost without being counted. A packet that was
+partly received when reset was asserted is forgotten, and the source must
+start its next packet with a first beat.
+
+The block is ready in the first cycle after ``rst_n`` rises. In that cycle
+``s_axis_tready`` may be high and an APB access may start. ``pause_rx`` is
+sampled from that cycle on.
+
+Ingress
+-------
+
+A beat is accepted in a cycle in which ``s_axis_tvalid`` and ``s_axis_tready``
+are both high. The first beat after reset, and the first beat after each beat
+with ``s_axis_tlast`` high, starts a packet, and its TUSER is sampled. TUSER on
+other beats is ignored. ``s_axis_tready`` can be low in any cycle (while the
+beat FIFO of 16 beats is full or a link waits), and the source must hold the
+beat until it is accepted. TDATA carries bytes in ascending order from bit 0.
+
+A packet of declared length ``L`` must carry exactly ``beats(L)`` beats, the last
+with TLAST, and the TKEEP of its last beat must have the low ``L mod 16`` bits
+set (all 16 when ``L`` is a multiple of 16) and the rest clear. TKEEP of the
+other beats is ignored, and all 16 bytes are stored.
+
+Each packet then goes through admission, described below, in the order the
+packets arrived. The outcome is one of the following.
+
+.. table:: Outcome of one ingress packet
+
+   =================================================  ================================================
+   Case                                               Outcome
+   =================================================  ================================================
+   Declared length under 64 or over the longest       Dropped before admission. Counted as a drop of
+   packet                                             its queue and a length error. Beats swallowed.
+   Refused by admission                               Counted as a drop of its queue. Beats swallowed.
+   Admitted, beats as declared                        Written to the buffer and linked to its queue.
+                                                      Counted as an enqueue.
+   Admitted, TLAST before beat ``beats(L)``, or       Discarded. Cells already written return to the
+   missing on beat ``beats(L)``, or a wrong last-     free list and the charge returns to the class.
+   beat TKEEP                                         Counted as a drop and a length error.
+   =================================================  ================================================
+
+Beats past the declared length are never written. A packet missing its TLAST
+is swallowed up to and including the next beat with TLAST, and the beat after
+that starts a new packet.
+
+The class of an admitted packet is the class that the active map gives its
+queue, never the TUSER class. When the two differ the packet is handled under
+the mapped class and the class-mismatch counter counts one.
+
+Egress
+------
+
+A beat leaves in a cycle in which ``m_axis_tvalid`` and ``m_axis_tready`` are both
+high. Once ``m_axis_tvalid`` is high it stays high, with the same beat, until that
+beat is accepted. Once the first beat of a packet is presented, ``m_axis_tvalid``
+is high in every cycle until the beat with ``m_axis_tlast`` is accepted, whatever
+``m_axis_tready`` does, so the MAC never sees a gap inside a packet. Between
+packets ``m_axis_tvalid`` may be low for any number of cycles.
+
+A packet leaves with the bytes, the length and the queue it arrived with.
+TKEEP is all ones on every beat but the last, whose TKEEP follows the length as
+at the ingress. Bytes with TKEEP low carry undefined values. ``m_axis_tuser``
+holds the packet's queue and the class it was charged to, which is the class
+its queue had when the packet left the queue.
+
+Packets of one queue leave in the order they were linked. No packet leaves
+twice, and no admitted packet is lost unless it is evicted by pushout.
+
+Pause
+-----
+
+``pause_tx[k]`` is the XOFF state of class ``k`` and is driven only for lossless
+classes. It is raised in the cycle after the occupancy of the class reaches or
+passes its XOFF threshold, and lowered in the cycle after the occupancy falls to
+its XON threshold or below. While the occupancy stays between the two, the bit
+keeps its state. For a class that is not lossless the bit is low. When XON is
+not below XOFF, raising wins.
+
+``pause_rx[k]`` high masks class ``k`` out of new scheduling decisions. A packet
+that was already chosen leaves in full. The input is sampled every cycle and
+needs no minimum pulse width.
+
+Classes and pools
+-----------------
+
+Each class has mode bits and pool settings from the registers. A strict class
+is served ahead of every other class. A lossless class takes cells from its
+reserve and headroom, drives its pause bit, and is never a victim of pushout.
+A pushout class may evict packets of strictly lower classes that are not
+lossless. Priority is the class number, so class 0 is the lowest. The reset
+values give the port profile of the product: class 7 audio (strict, lossless),
+class 6 network control (strict), class 5 video (pushout), classes 4 to 0 data.
+
+For each class ``k`` the block keeps the occupancy ``O_k``, the cells charged to
+the class and not yet returned, and the in-flight cells ``I_k``, the cells of
+packets charged to ``k`` that are in no queue (being written, or being read). So,
+at every cycle,
+
+``O_k = (cells of the packets linked in queues mapped to k) + I_k``.
+
+The total occupancy is ``T = sum of O_k``. The shared free space is the signed
+value
+
+``F = NumCells - sum over lossless k of max(O_k, R_k + H_k) - sum over other k of max(O_k, R_k)``
+
+where ``R_k`` is the reserve and ``H_k`` the headroom. ``F`` is negative when
+software raises a reserve over cells already in use, and it is not clamped in
+any test below except the dynamic threshold.
+
+Admission
+---------
+
+An arrival of class ``c`` (the mapped class) and ``n = cells(L)`` cells takes
+``r = min(n, max(0, R_c - O_c))`` cells from its reserve and ``s = n - r`` from
+the shared space. The decision follows the class mode.
+
+.. table:: Admission decision
+
+   ==============  =========================================================  ==============================
+   Mode            Admitted when                                              Otherwise
+   ==============  =========================================================  ==============================
+   lossless        ``O_c + n <= R_c + H_c``                                    Drop, sticky lossless-drop
+   pushout         ``s <= F``                                                 Pushout when ``s <= F + E(c)``,
+                                                                              otherwise drop with no eviction
+   other (lossy)   ``s = 0``, or ``s <= F`` and ``O_c + n - R_c <= A_c``      Drop
+   ==============  =========================================================  ==============================
+
+Lossless has priority over pushout when both mode bits are set. Every
+admission also requires ``T + n <= NumCells``. This cannot fail while the
+reserves and headrooms fit in the buffer, which COMMIT enforces, and an arrival
+that fails it is dropped.
+
+The dynamic threshold ``A_c`` is ``alpha_c x max(F, 0)`` with ``alpha_c = 2^(a - 6)``
+for the 4-bit register code ``a`` from 0 to 9 (1/64 to 8). Codes above 9 act as
+9. The product is formed by shifting, so for ``a < 6`` it is
+``max(F, 0) >> (6 - a)``, rounded down.
+
+The evictable space for an arrival of class ``c`` is
+
+``E(c) = sum over classes k < c that are not lossless of max(0, O_k - R_k) - max(0, I_k - R_k)``,
+
+which is the shared space that evicting every linked packet of those classes
+would return. An admitted packet is charged at once: ``O_c`` and ``I_c`` rise by
+``n``. When its link completes, ``I_c`` falls by ``n``.
+
+Example: class 0 (lossy, ``R = 32``, alpha code 6) holds 100 cells, all linked,
+and ``F = 40``. A 9,216-byte arrival (72 cells) for class 0 has ``r = 0`` and
+``s = 72 > F``, so it is dropped. A 1,500-byte arrival (12 cells) has
+``s = 12 <= 40`` and ``100 + 12 - 32 = 80 > A = 40``, so it is dropped too.
+
+Pushout
+-------
+
+A pushout run starts when a pushout-class arrival needs more than ``F``. It
+evicts victims one at a time until ``s <= F``, then the arrival is admitted. Each
+victim is chosen as follows:
+
+1. the lowest class ``k < c`` that is not lossless and whose term of ``E(c)`` is
+   positive;
+2. within class ``k``, the next non-empty queue mapped to ``k`` in round-robin order,
+   starting after the queue of the last victim taken from class ``k`` (queue 0
+   first after reset);
+3. the tail packet of that queue, the one linked last.
+
+The victim's cells return to the free list and ``O_k`` falls by its cells, which
+raises ``F`` by ``min(cells, max(0, O_k - R_k))``. The victim is counted as a
+pushout of its queue. Every victim returns at least one cell of shared space,
+so a run always ends with the arrival fitting. A run evicts nothing when the
+arrival cannot fit, and it never evicts the packet being written or a packet
+being read, because neither is in a queue.
+
+Three rules keep ``F`` and ``E`` defined while a run is under way.
+
+* Links into queues of classes below ``c`` that are not lossless wait until the
+  run ends, so no tail moves under the run.
+* Releases and discards during a run return their cells to the free list at
+  once, but their credits to ``O_k`` and ``I_k`` are applied in the cycle the run
+  ends, before the next admission decision.
+* From the cycle in which the decision samples ``E(c)`` until the run ends, a pop
+  of a queue of a class below ``c`` that is not lossless is accepted only when
+  its head packet's cells fit in the slack, which starts at ``F + E(c) - s`` and
+  falls by the cells of every such pop accepted. A pop that does not fit is
+  refused and the scheduler decides again. Pops accepted in the cycles just
+  before the decision are taken out of ``E(c)`` before it is compared.
+
+A run takes at most two cycles per victim. A 64-byte arrival that evicts one
+64-byte packet is decided within the four cycles of its own beats.
+
+Scheduling
+----------
+
+Dequeue asks for the next packet whenever the beats of the packets already
+chosen that have not left at the egress are no more than ``LOOKAHEAD`` (a port
+register). The scheduler then chooses among the eligible classes and issues a
+pop. A class is eligible when one of its queues holds a packet, its
+``pause_rx`` bit is low, its own shaper allows it, and the port shaper allows it.
+
+1. Strict classes come first, the highest class number first.
+2. Otherwise the classes that are not strict share by deficit weighted round
+   robin with the per-class quantum.
+3. Within the chosen class, its non-empty queues share by deficit round robin
+   with the per-queue quantum.
+
+Both levels use the same rule. Each member (a class, or a queue within its
+class) has a signed deficit. A member whose deficit is positive may send, and
+the chosen packet's length in bytes is subtracted from it afterwards, so a
+deficit may go negative. Members are visited in round-robin order from the last
+one served, and the member served last keeps the turn while its deficit stays
+positive. When no eligible member has a positive deficit, every eligible member
+gains one quantum per cycle until one of them does. Deficits are kept across
+idle periods and configuration changes, and a refused pop leaves them as they
+were. Over many packets each backlogged member's share of bytes is within one
+longest packet plus one quantum of its quantum's share.
+
+A shaper is a token bucket of bytes with 16 fractional bits. Each cycle it
+gains its rate and is capped at its burst. When a packet is chosen the class
+bucket and the port bucket both lose the packet's length plus ``OVERHEAD`` bytes.
+A class shaper allows its class while its bucket is zero or more. The port
+shaper allows a class that is not strict while its bucket is zero or more, and a
+strict class while its bucket is zero or more, or ``-OVERHEAD`` or more if the
+class has its ``PORT_EARLY`` bit set. A shaper that is disabled allows every
+class and holds its bucket at its burst.
+
+Example: 10 Gb/s at 450 MHz is 2.778 bytes per cycle, a rate of 182,044. The
+port rate is 100 Mb/s for 1,820.
+
+Audio latency follows from these rules. After the decision of a packet of
+length ``L`` not in an early class, the port bucket is at most ``B - L - OVERHEAD``
+for a burst ``B``, so an early class is allowed again within ``L - B`` byte times,
+before that packet has left. With a port burst of zero an audio packet that
+reaches an empty audio queue leaves within the serialization of one longest
+packet at the port rate plus 100 cycles.
+
+Timing at the ports
+-------------------
+
+The reference model needs the following relations. Where none is given, the
+cycle is free within the stated window.
+
+.. table:: Timing relations
+
+   ===================================================  =======================================================
+   Event                                                When
+   ===================================================  =======================================================
+   Admission decisions                                  In arrival order. A decision sees every earlier
+                                                        arrival's charge and every earlier run's victims.
+   Link of an admitted packet                           Some cycle after its last beat is accepted. It is in
+                                                        the queue no later than 24 cycles after that beat
+                                                        when no link waits on a run and the egress idles.
+   Release of a packet that left                        Its cells and credit return between the cycle it is
+                                                        chosen and 2 cycles after its last beat is accepted
+                                                        at the egress. A packet is chosen no earlier than the
+                                                        cycle in which the unsent beats of the packets before
+                                                        it fall to ``LOOKAHEAD``.
+   Scheduling decision                                  Within 8 cycles of the request when a class is
+                                                        eligible, and the first beat is presented within 8
+                                                        more cycles.
+   Discard credit                                       Applied before the next admission decision.
+   XOFF and XON                                         One cycle after the occupancy change.
+   ===================================================  =======================================================
+
+Requests that meet
+------------------
+
+.. table:: Outcome of requests that meet on one resource
+
+   ===========================================  ===============================================================
+   Requests                                     Outcome
+   ===========================================  ===============================================================
+   Pop and eviction of the same packet           The one executed first takes it and the other is refused. The
+                                                 packet either leaves or is counted as a pushout, never both.
+                                                 Which one wins is free.
+   Link and pop on one queue                     Executed one after the other. A pop after the link sees the
+                                                 new packet. The order is free.
+   Link into a victim class and a run            The link waits until the run ends.
+   Release and admission                         The credit is seen by a decision that starts at least 2
+                                                 cycles after it, except during a run (see Pushout). The
+                                                 order is otherwise free.
+   COMMIT and traffic                            Applied at the boundaries in Configuration. No packet is
+                                                 charged to one class and credited to another.
+   Counter event and a read of that counter      A read includes every event of the cycles before its access
+                                                 phase. An event in the access cycle itself may or may not be
+                                                 included.
+   New error and a clear of its bit              The bit stays set.
+   Occupancy change and HWM_CLEAR                The mark takes the occupancy after the change.
+   ===========================================  ===============================================================
+
+Configuration
+-------------
+
+Software writes the shadow copy of every configuration field and then writes
+COMMIT. STATUS.PENDING reads as one until the new values are in use on both
+sides. Fields read back their shadow value. Software should not write shadow
+fields while PENDING is set, because the values in use are those in the
+shadow at the cycle each side applies them.
+
+A COMMIT is refused when the sum over classes of ``R_k``, plus ``H_k`` for lossless
+classes, exceeds ``NumCells``. ERROR.COMMIT_REFUSED is then set and the active
+values are kept. A COMMIT while one is pending is merged with it.
+
+The egress fields (class strict, shaped and early bits, quanta, rates, bursts,
+port control) are applied before the next scheduling decision, at once if
+none is in progress.
+
+The ingress fields (the map, the lossless and pushout bits, alpha, reserves,
+headrooms, XOFF and XON) are applied at the next admission boundary, when no
+decision or run is in progress. Admission then holds new arrivals
+(``s_axis_tready`` falls once the beat FIFO fills), waits until no admitted
+packet is still being written, applies the pool fields, and walks the queues
+in order, one per cycle. In the cycle the walk reaches a queue whose class
+changes, it moves the cells of the packets linked in that queue from the old
+class's occupancy to the new one's and switches the queue's active class, so
+links, pops and the scheduler never see a class that disagrees with the
+counters. A packet being read keeps the class it was charged to until it is
+released. A moved queue keeps its deficit. The first arrival after the walk
+is decided with the new values.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Every access ends with PREADY
+within three cycles of its setup phase. Fields marked reserved read as zero
+and ignore writes. PSTRB selects the bytes of a write. PPROT is ignored. An
+access to an address not in the table, or a write to a read-only register,
+ends with PSLVERR and has no effect. A read of a write-only register returns
+zero without error.
+
+.. table:: Global registers
+
+   =======  ===============  ======  ==========================================  ==============
+   Address  Name             Access  Fields                                      Reset
+   =======  ===============  ======  ==========================================  ==============
+   0x000    ID               RO      31:0 identifier                              0x55544D01
+   0x004    STATUS           RO      0 PENDING, 1 INGRESS_PENDING,               0
+                                     2 EGRESS_PENDING
+   0x008    COMMIT           WO      0 write one to commit                        0
+   0x00C    ERROR            W1C     0 LOSSLESS_DROP, 1 COMMIT_REFUSED,          0
+                                     2 LENGTH_ERROR
+   0x010    IRQ_ENABLE       RW      2:0 enables for the ERROR bits              0
+   0x014    HWM_CLEAR        WO      0 write one to restart every mark            0
+   0x018    PORT_CTRL        RW      0 SHAPED, 15:8 OVERHEAD bytes,              0x0004_1400
+                                     20:16 LOOKAHEAD beats
+   0x01C    PORT_RATE        RW      20:0 bytes per cycle, 16 fraction bits      0x100000
+   0x020    PORT_BURST       RW      19:0 bytes                                  0
+   0x024    PAUSE            RO      7:0 pause_tx, 15:8 pause_rx                 0
+   0x028    TOTAL_OCCUPANCY  RO      11:0 T, 27:16 high-water mark of T          0
+   0x02C    LENGTH_ERRORS    RO      31:0 packets with a length error            0
+   0x030    CLASS_MISMATCH   RO      31:0 arrivals whose TUSER class differed    0
+   =======  ===============  ======  ==========================================  ==============
+
+Each class ``k`` has eight registers at ``0x100 + 0x20 k``.
+
+.. table:: Class registers
+
+   ======  ================  ======  ===================================================
+   Offset  Name              Access  Fields
+   ======  ================  ======  ===================================================
+   0x00    CLASS_MODE        RW      0 STRICT, 1 SHAPED, 2 PORT_EARLY (egress);
+                                     4 LOSSLESS, 5 PUSHOUT, 11:8 ALPHA (ingress)
+   0x04    CLASS_RESERVE     RW      11:0 reserve ``R`` in cells
+   0x08    CLASS_HEADROOM    RW      11:0 headroom ``H`` in cells
+   0x0C    CLASS_XOFF        RW      11:0 XOFF threshold, 27:16 XON threshold, in cells
+   0x10    CLASS_QUANTUM     RW      15:0 DWRR quantum in bytes
+   0x14    CLASS_RATE        RW      20:0 bytes per cycle, 16 fraction bits
+   0x18    CLASS_BURST       RW      19:0 bytes
+   0x1C    CLASS_OCCUPANCY   RO      11:0 ``O_k``, 27:16 high-water mark of ``O_k``
+   ======  ================  ======  ===================================================
+
+.. table:: Class reset values
+
+   =====  ========================  =========  ========  ===============  =======  ======  =====
+   Class  Mode                      Alpha      Reserve   Headroom         XOFF     XON     Quantum
+   =====  ========================  =========  ========  ===============  =======  ======  =====
+   7      strict, lossless, early   6          512       320              512      448     2,048
+   6      strict                    6          32        0                0        0       2,048
+   5      pushout                   6          32        0                0        0       2,048
+   4-0    (lossy)                   6          32        0                0        0       2,048
+   =====  ========================  =========  ========  ===============  =======  ======  =====
+
+Every class rate resets to 0x100000 (16 bytes per cycle) and every burst to
+16,384 bytes, with the shapers disabled. At the formal size class 1 resets as
+audio with a reserve of 4, a headroom of 4, XOFF 4 and XON 3, and class 0 with
+a reserve of 1.
+
+Each queue ``q`` has a configuration register at ``0x200 + 4 q``: bits 2:0 are its
+class in the map (ingress side) and bits 31:16 its DRR quantum in bytes (egress
+side). At reset queue ``q`` is mapped to class ``q >> 3`` (``q >> 1`` at the formal
+size) with a quantum of 2,048.
+
+Each queue ``q`` has six counter words at ``0x400 + 0x20 q``.
+
+.. table:: Queue counters
+
+   ======  ==========  ======  =====================================================
+   Offset  Name        Access  Meaning
+   ======  ==========  ======  =====================================================
+   0x00    ENQ_LO      RO      31:0 of the packets linked into the queue
+   0x04    ENQ_HI      RO      7:0 latched high bits (see below)
+   0x08    DROP_LO     RO      31:0 of the packets dropped or discarded
+   0x0C    DROP_HI     RO      7:0 latched high bits
+   0x10    PUSH_LO     RO      31:0 of the packets evicted by pushout
+   0x14    PUSH_HI     RO      7:0 latched high bits
+   ======  ==========  ======  =====================================================
+
+The counters are 40 bits and wrap. A read of any ``_LO`` word latches bits 39:32
+of the same counter in one shared holding register, and a read of any ``_HI``
+word returns that register, so software reads ``_LO`` and then ``_HI`` of one
+counter. Every event is counted, also when an enqueue, a drop and a pushout of
+one queue fall in the same cycle. The high-water marks hold the largest
+occupancy seen since reset or the last HWM_CLEAR, which sets each mark to the
+current occupancy. LENGTH_ERRORS and CLASS_MISMATCH wrap at 32 bits.
+
+Errors
+------
+
+.. table:: Error handling
+
+   ====================================================  ====================================================
+   Case                                                  Action
+   ====================================================  ====================================================
+   Declared length under 64 or over the longest packet   Drop before admission, drop and length-error counts,
+                                                         ERROR.LENGTH_ERROR
+   Wrong TLAST position or last-beat TKEEP               Discard, drop and length-error counts,
+                                                         ERROR.LENGTH_ERROR
+   TUSER class differs from the active map               Admitted under the mapped class, CLASS_MISMATCH
+   Lossless class over ``R + H``                         Drop, drop count, ERROR.LOSSLESS_DROP
+   No room and nothing evictable                         Drop, drop count, nothing evicted
+   APB access to an unmapped address, or a write to a    PSLVERR, no effect
+   read-only register
+   COMMIT whose reserves and headrooms exceed the        Refused, ERROR.COMMIT_REFUSED, active values kept
+   buffer
+   ====================================================  ====================================================
+
+``irq`` is high while any ERROR bit is set whose IRQ_ENABLE bit is set. Writing
+one to an ERROR bit clears it.
+
+Progress bound
+--------------
+
+With every class that could starve it shaped or paused, a backlogged class
+that is eligible is chosen within a bounded number of decisions. For the
+formal size the bound is stated with the proof in the design notes of the
+scheduler.

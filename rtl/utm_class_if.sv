@@ -1,0 +1,29 @@
+// Class state published by admission: active map, counters, holds and pop slack
+interface utm_class_if;
+  import utm_pkg::*;
+
+  // Active queue-to-class map
+  class_t queue_class[NumQueues];
+
+  // Per-class occupancy (charged, not yet released) and in-flight cells
+  count_t occupancy[NumClasses];
+  count_t in_flight[NumClasses];
+  count_t total;
+
+  // Links into queues of held classes wait
+  logic [NumClasses-1:0] link_hold;
+
+  // Pops of classes below slack_class must fit in slack_cells while slack_active
+  logic slack_active;
+  class_t slack_class;
+  logic signed [CountWidth:0] slack_cells;
+
+  modport admit(
+      output queue_class, occupancy, in_flight, total, link_hold, slack_active, slack_class,
+                slack_cells
+  );
+  modport user(
+      input queue_class, occupancy, in_flight, total, link_hold, slack_active, slack_class,
+               slack_cells
+  );
+endinterface
