@@ -46,7 +46,7 @@ module utm_top
 
   // Unit links
   utm_adm_if adm ();
-  utm_cell_if cell ();
+  utm_cell_if cells ();
   utm_qlink_if qlink ();
   utm_pop_if pop ();
   utm_pkt_if pkt ();
@@ -76,7 +76,7 @@ module utm_top
       .s_axis_tlast  (s_axis_tlast),
       .s_axis_tuser  (s_axis_tuser),
       .adm           (adm.ingress),
-      .cell          (cell.writer),
+      .cells         (cells.writer),
       .qlink         (qlink.writer),
       .discard_splice(discard_splice.source),
       .discard_credit(discard_credit.source),
@@ -87,7 +87,7 @@ module utm_top
   utm_bufmgr u_bufmgr (
       .clk           (clk),
       .rst_n         (rst_n),
-      .cell          (cell.bufmgr),
+      .cells         (cells.bufmgr),
       .linkrd        (linkrd.bufmgr),
       .discard_splice(discard_splice.bufmgr),
       .release_splice(release_splice.bufmgr),
