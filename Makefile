@@ -1,0 +1,55 @@
+# Lint, elaboration, tests and synthesis of the traffic manager
+
+TOP := utm_top
+RTL := rtl/utm_top.f
+MACRO_MODELS := rtl/sim_macros.f
+SDC := syn/$(TOP).sdc
+BUILD := build
+JOBS ?= $(shell nproc)
+TESTS ?=
+
+# Shipped builds
+SIZES := full small
+DEFINES_full :=
+DEFINES_small := +define+UTM_SMALL
+
+include tools/tools.mk
+
+.PHONY: ci tools-present lint elab test synth clean
+
+ci: tools-present
+	$(MAKE) -k lint elab test
+
+# EDA tools are installed with the machine, never by apt
+tools-present:
+	@for tool in verilator slang $(EDA_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH, and apt cannot supply it"; exit 1; }; \
+	done
+
+# Lint
+lint: $(foreach size,$(SIZES),lint-verilator-$(size) lint-slang-$(size))
+
+lint-verilator-%:
+	verilator --lint-only -Wall --top-module $(TOP) $(DEFINES_$*) \
+	  rtl/lint_waivers.vlt -F $(MACRO_MODELS) -F $(RTL)
+
+lint-slang-%:
+	slang -q --top $(TOP) -Werror $(DEFINES_$*) \
+	  -F rtl/lint_waivers_slang.f -F $(MACRO_MODELS) -F $(RTL)
+
+# Whole-design checks of synthesis
+elab: $(foreach size,$(SIZES),elab-$(size))
+
+elab-%:
+	$(ELAB) --top $(TOP) $(DEFINES_$*) -F $(RTL)
+
+# Tests on both simulators
+test:
+	$(TEST_RUNNER) -j $(JOBS) --build $(BUILD)/test $(TESTS)
+
+# Synthesis at the slow corner
+synth:
+	$(SYNTH)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,9 @@
+// Bound checkers of the units, one a line, paths relative to this list (read with -F)
+sva/utm_admit_sva.sv
+sva/utm_bufmgr_sva.sv
+sva/utm_ingress_sva.sv
+sva/utm_pushout_sva.sv
+sva/utm_qmgr_sva.sv
+sva/utm_regs_sva.sv
+sva/utm_sched_sva.sv
+sva/utm_stat_counter_sva.sv

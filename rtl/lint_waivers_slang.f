@@ -1,0 +1,1 @@
+// Lint waivers of the shipped RTL under slang, each with its reason
