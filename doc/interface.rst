@@ -414,8 +414,9 @@ Registers
 Registers are 32 bits wide at word addresses. Every access ends with PREADY
 within three cycles of its setup phase. Fields marked reserved read as zero
 and ignore writes. PSTRB selects the bytes of a write. PPROT is ignored. An
-access to an address not in the table, or a write to a read-only register,
-ends with PSLVERR and has no effect. A read of a write-only register returns
+access to an address not in the table (including any address whose two low
+bits are not zero), or a write to a read-only register, ends with PSLVERR and
+has no effect. A read of a write-only register returns
 zero without error.
 
 .. table:: Global registers

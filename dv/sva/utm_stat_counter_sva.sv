@@ -1,0 +1,43 @@
+// Bound checker of the split-carry statistics counter
+module utm_stat_counter_sva #(
+    parameter int unsigned Width    = 40,
+    parameter int unsigned LowWidth = 20,
+    parameter int unsigned IncWidth = 1
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [      IncWidth-1:0] inc,
+    input logic [Width-LowWidth-1:0] high,
+    input logic                      carry,
+    input logic [      LowWidth-1:0] low
+);
+
+  logic [Width-1:0] value;
+
+  assign value = {high + (Width - LowWidth)'(carry), low};
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // The count moves by exactly the increment, wrapping at the full width
+  a_step :
+  assert property (disable iff (!rst_n) ##1 value == $past(value) + Width'($past(inc)));
+
+  // A carry is folded before the next one can arise
+  a_carry_spaced :
+  assert property (disable iff (!rst_n) carry |=> !carry);
+
+endmodule
+
+bind utm_stat_counter utm_stat_counter_sva #(
+    .Width   (Width),
+    .LowWidth(LowWidth),
+    .IncWidth(IncWidth)
+) u_stat_counter_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .inc  (inc),
+    .high (high),
+    .carry(carry),
+    .low  (low)
+);

@@ -1,0 +1,3 @@
+/* The software header at the formal size */
+#define UTM_SMALL
+#include "utm_regs_header.c"
