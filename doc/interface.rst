@@ -265,14 +265,17 @@ being read, because neither is in a queue.
 Three rules keep ``F`` and ``E`` defined while a run is under way.
 
 * Links into queues of classes below ``c`` that are not lossless wait until the
-  run ends, so no tail moves under the run.
+  run ends, so no tail moves under the run. The wait starts when admission
+  takes the request of a pushout-class arrival, a cycle or two before the
+  decision, and ends with the decision when no run is needed.
 * Releases and discards during a run return their cells to the free list at
   once, but their credits to ``O_k`` and ``I_k`` are applied in the cycle the run
   ends, before the next admission decision.
 * From the cycle in which the decision samples ``E(c)`` until the run ends, a pop
-  of a queue of a class below ``c`` that is not lossless is accepted only when
-  its head packet's cells fit in the slack, which starts at ``F + E(c) - s`` and
-  falls by the cells of every such pop accepted. A pop that does not fit is
+  of a queue of a class below ``c`` is accepted only when its head packet's cells
+  fit in the slack, which starts at ``F + E(c) - s`` and falls by the cells of
+  every such pop accepted. Between taking the request and the decision the
+  slack is zero. A pop that does not fit is
   refused and the scheduler decides again. Pops accepted in the cycles just
   before the decision are taken out of ``E(c)`` before it is compared.
 
@@ -531,7 +534,32 @@ one to an ERROR bit clears it.
 Progress bound
 --------------
 
-With every class that could starve it shaped or paused, a backlogged class
-that is eligible is chosen within a bounded number of decisions. For the
-formal size the bound is stated with the proof in the design notes of the
-scheduler.
+Here a decision is a pop that the queue manager accepts, and refused pops are
+not counted. Take a class ``c`` that stays backlogged, unpaused and allowed
+by its own shaper and by the port shaper, with the quanta held constant and
+every quantum at least one byte.
+
+A strict class ``c`` is chosen at the first decision at which no higher strict
+class is eligible. A class ``c`` that is not strict is chosen within
+
+``N(c) = (ceil(L / Q_c) + 1) x sum over the other classes j that are not strict of ceil(Q_j / 64) + 1``
+
+of the decisions at which no strict class is eligible, where ``L`` is the
+longest packet and ``Q`` the class quanta. The reason is that a deficit never
+exceeds its quantum, so between two cycles of background credit every other
+member sends at most ``ceil(Q_j / 64)`` packets, and ``c`` is positive after at
+most ``ceil(L / Q_c)`` such cycles. The same bound, with the queue quanta,
+holds for a non-empty queue among the decisions of its class.
+
+A strict class ``s`` that is shaped with rate ``r_s`` bytes per cycle and burst
+``B_s`` is chosen at most ``(B_s + r_s t) / (64 + OVERHEAD) + 1`` times in any
+``t`` cycles. So with audio and every other strict class shaped, the decisions
+that pass over ``c`` in ``t`` cycles are at most ``N(c)`` plus that sum over the
+strict classes.
+
+At the formal size class 0 is the only class that is not strict, so it is
+chosen at every decision at which audio is not eligible, and a queue of class
+0 is chosen within ``(ceil(512 / Q_q) + 1) x ceil(Q_o / 64) + 1`` decisions of
+class 0, where ``Q_q`` is its own quantum and ``Q_o`` that of the other queue.
+With both queue quanta at 64 bytes this is 10 decisions, and with the reset
+quanta of 2,048 bytes it is 65.

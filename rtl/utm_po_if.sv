@@ -1,14 +1,16 @@
-// Pushout run started by admission, and the victims it evicts
+// Pushout run started by admission, the class figures it evicts against, and its victims
 interface utm_po_if;
   import utm_pkg::*;
 
-  // Start of a run for an arrival of arrival_class that needs need_cells of shared space
-  logic start;
-  class_t arrival_class;
-  count_t need_cells;
+  // Classes the arrival under decision may evict from
+  logic [NumClasses-1:0] victim_classes;
 
-  // Evictable cells per class, the terms of E
-  count_t evictable[NumClasses];
+  // O - R per class, live
+  logic signed [CountWidth:0] excess[NumClasses];
+
+  // Start of a run, with the shared space s - F still missing (always positive)
+  logic start;
+  count_t deficit;
 
   // Each victim's charge returned to its class, a one-cycle strobe
   logic credit_valid;
@@ -19,11 +21,11 @@ interface utm_po_if;
   logic done;
 
   modport admit(
-      output start, arrival_class, need_cells, evictable,
+      output victim_classes, excess, start, deficit,
       input credit_valid, credit_class, credit_cells, done
   );
   modport pushout(
-      input start, arrival_class, need_cells, evictable,
+      input victim_classes, excess, start, deficit,
       output credit_valid, credit_class, credit_cells, done
   );
 endinterface

@@ -1,0 +1,196 @@
+// Checker of admission: request handshake, class counters, holds and the end of a run
+module utm_admit_sva
+  import utm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic req_valid,
+    input logic req_ready,
+    input queue_t req_queue,
+    input class_t req_class,
+    input pkt_cells_t req_cells,
+    input logic resp_valid,
+    input logic resp_admit,
+    input count_t occupancy[NumClasses],
+    input count_t in_flight[NumClasses],
+    input count_t total,
+    input class_t queue_class[NumQueues],
+    input count_t cell_count[NumQueues],
+    input class_pool_cfg_t pool[NumClasses],
+    input logic [NumClasses-1:0] link_hold,
+    input logic slack_active,
+    input class_t slack_class,
+    input logic deciding,
+    input logic running,
+    input logic early,
+    input logic arrival_pushout,
+    input class_t arrival_class,
+    input pkt_cells_t arrival_cells,
+    input logic credit_valid,
+    input class_t credit_class,
+    input pkt_cells_t credit_cells,
+    input logic run_done,
+    input logic [PauseWidth-1:0] pause_tx
+);
+
+  // Request handshake
+  logic outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) outstanding <= 1'b0;
+    else if (req_valid && req_ready) outstanding <= 1'b1;
+    else if (resp_valid) outstanding <= 1'b0;
+  end
+
+  a_answer_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n) resp_valid |-> outstanding);
+  a_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding |-> !req_ready);
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_valid && !req_ready |=> req_valid && $stable(
+      req_queue
+  ) && $stable(
+      req_class
+  ) && $stable(
+      req_cells
+  ));
+
+  // Counters stay in range and T is their sum
+  logic [CountWidth+NumClasses-1:0] occupancy_sum;
+  logic [NumClasses-1:0] in_range;
+
+  always_comb begin
+    occupancy_sum = '0;
+    for (int k = 0; k < NumClasses; k++) begin
+      occupancy_sum += (CountWidth + NumClasses)'(occupancy[k]);
+      in_range[k] = occupancy[k] <= count_t'(NumCells) && in_flight[k] <= occupancy[k];
+    end
+  end
+
+  a_counters_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) &in_range);
+  a_total_is_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   occupancy_sum == (CountWidth + NumClasses)'(total));
+
+  // O = linked + I, with the queue registers of the cycle before
+  count_t cell_count_q[NumQueues];
+  logic counted;
+  logic [NumClasses-1:0] balanced;
+
+  always_ff @(posedge clk) begin
+    cell_count_q <= cell_count;
+    counted <= rst_n;
+  end
+
+  always_comb begin
+    for (int k = 0; k < NumClasses; k++) begin
+      logic [CountWidth+QueueWidth-1:0] linked;
+      linked = '0;
+      for (int q = 0; q < NumQueues; q++) begin
+        if (queue_class[q] == class_t'(k)) linked += (CountWidth + QueueWidth)'(cell_count_q[q]);
+      end
+      balanced[k] = (CountWidth + QueueWidth)'(occupancy[k]) ==
+          linked + (CountWidth + QueueWidth)'(in_flight[k]);
+    end
+  end
+
+  a_occupancy_balance :
+  assert property (@(posedge clk) disable iff (!rst_n) counted |-> &balanced);
+
+  // Holds and slack only for a pushout arrival, never on a lossless class or at or above it
+  logic [NumClasses-1:0] allowed_hold;
+
+  always_comb begin
+    for (int k = 0; k < NumClasses; k++) begin
+      allowed_hold[k] = k < int'(slack_class) && !pool[k].lossless;
+    end
+  end
+
+  a_hold_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (link_hold != '0 || slack_active) |->
+                   early || (deciding && arrival_pushout) || running);
+  a_hold_classes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (link_hold & ~allowed_hold) == '0 && (link_hold == '0 || slack_active));
+
+  // Victims: only lower classes that are not lossless, and the run stops once s <= F
+  logic signed [CountWidth+5:0] free_after;
+  logic signed [CountWidth+5:0] need;
+
+  always_comb begin
+    free_after = (CountWidth + 6)'(NumCells);
+    for (int k = 0; k < NumClasses; k++) begin
+      logic signed [CountWidth+5:0] held;
+      logic signed [CountWidth+5:0] claim;
+      held = (CountWidth + 6)'(occupancy[k]);
+      if (credit_valid && credit_class == class_t'(k)) held -= (CountWidth + 6)'(credit_cells);
+      claim = (CountWidth + 6)'(pool[k].reserve);
+      if (pool[k].lossless) claim += (CountWidth + 6)'(pool[k].headroom);
+      free_after -= held > claim ? held : claim;
+    end
+    need = (CountWidth + 6)'(arrival_cells);
+    if (occupancy[arrival_class] < pool[arrival_class].reserve) begin
+      logic signed [CountWidth+5:0] room;
+      room = (CountWidth + 6)'(pool[arrival_class].reserve) -
+          (CountWidth + 6)'(occupancy[arrival_class]);
+      need = need > room ? need - room : '0;
+    end
+  end
+
+  a_victim_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   credit_valid |-> running && credit_class < arrival_class &&
+                   !pool[credit_class].lossless);
+  a_run_stops_when_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   credit_valid |-> (run_done == (need <= free_after)));
+  a_done_with_victim :
+  assert property (@(posedge clk) disable iff (!rst_n) run_done |-> credit_valid);
+
+  // Pause only for lossless classes
+  logic [PauseWidth-1:0] pause_allowed;
+
+  always_ff @(posedge clk) begin
+    pause_allowed <= '0;
+    for (int k = 0; k < NumClasses; k++) pause_allowed[k] <= pool[k].lossless;
+  end
+
+  a_pause_lossless :
+  assert property (@(posedge clk) disable iff (!rst_n) counted |-> (pause_tx & ~pause_allowed) == '0);
+
+endmodule
+
+bind utm_admit utm_admit_sva u_admit_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .req_valid      (adm.req_valid),
+    .req_ready      (adm.req_ready),
+    .req_queue      (adm.req_queue),
+    .req_class      (adm.req_class),
+    .req_cells      (adm.req_cells),
+    .resp_valid     (adm.resp_valid),
+    .resp_admit     (adm.resp_admit),
+    .occupancy      (occupancy),
+    .in_flight      (in_flight),
+    .total          (total),
+    .queue_class    (queue_class),
+    .cell_count     (qstate.cell_count),
+    .pool           (pool),
+    .link_hold      (cls.link_hold),
+    .slack_active   (cls.slack_active),
+    .slack_class    (cls.slack_class),
+    .deciding       (state == Decide),
+    .running        (state == Run),
+    .early          (early),
+    .arrival_pushout(arrival_pushout),
+    .arrival_class  (arrival_class),
+    .arrival_cells  (arrival_cells),
+    .credit_valid   (po.credit_valid),
+    .credit_class   (po.credit_class),
+    .credit_cells   (po.credit_cells),
+    .run_done       (po.done),
+    .pause_tx       (pause_tx)
+);

@@ -1,0 +1,1133 @@
+// Unit testbench of admission and pushout, with behavioural queues, writer and dequeue around them
+module tb;
+  import utm_pkg::*;
+  import admit_model_pkg::*;
+
+  localparam int AudioClass = NumClasses - 1;
+  localparam int VideoClass = (NumClasses > 2) ? 5 : 1;
+  localparam int Watchdog = 5000;
+  localparam int StormArrivals = (NumCells > 64) ? 64 : NumCells - 2;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  utm_adm_if adm ();
+  utm_qstate_if qstate ();
+  utm_credit_if release_credit ();
+  utm_credit_if discard_credit ();
+  utm_po_if po ();
+  utm_cfg_if cfg ();
+  utm_class_if cls ();
+  utm_stat_if stat ();
+  utm_unlink_if unlink ();
+  utm_splice_if splice ();
+  logic [PauseWidth-1:0] pause_tx;
+
+  utm_admit u_admit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .adm           (adm.admit),
+      .qstate        (qstate.user),
+      .release_credit(release_credit.admit),
+      .discard_credit(discard_credit.admit),
+      .po            (po.admit),
+      .cfg           (cfg.admit),
+      .cls           (cls.admit),
+      .stat          (stat.admit),
+      .pause_tx      (pause_tx)
+  );
+
+  utm_pushout u_pushout (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .po    (po.pushout),
+      .unlink(unlink.pushout),
+      .splice(splice.source),
+      .qstate(qstate.user),
+      .cls   (cls.user)
+  );
+
+  class packet;
+    int id;
+    int queue;
+    int user_class;
+    int klass;
+    int cells;
+    int length;
+    int cell_ids[$];
+    int due;
+    bit discard;
+    bit allocated;
+  endclass
+
+  admit_model model;
+  int cycle;
+  int errors;
+
+  // Traffic knobs
+  int arrivals_left;
+  int gap_max;
+  int pct_pop;
+  int pct_unlink_ready;
+  int pct_splice_ready;
+  int release_max;
+  int write_max;
+  int pct_discard;
+  int pct_mismatch;
+  int class_weight[NumClasses];
+  int length_mode;
+  int fixed_length;
+  int fixed_queue;
+
+  // Directed timing
+  int force_request_cycle;
+  int force_pop_cycle;
+  int force_pop_queue;
+
+  // Ingress
+  typedef enum int {
+    InIdle,
+    InRequest,
+    InWait
+  } ingress_e;
+  ingress_e in_state;
+  int in_gap;
+  packet in_packet;
+  int next_id;
+  int last_accept;
+  int last_response;
+  int accept_gaps;
+  int accept_gap_sum;
+  int latency_sum;
+  int latency_max;
+  bit measure;
+
+  // Buffer, writer, queues, reader
+  int free_cells[$];
+  packet write_list[$];
+  packet link_fifo[$];
+  packet queues[NumQueues][$];
+  packet reading[$];
+  packet evicted[$];
+
+  // What we drive in the current cycle
+  bit cur_link_done;
+  packet cur_link_packet;
+  bit cur_pop_done;
+  packet cur_pop_packet;
+  bit cur_unlink_done;
+  bit cur_unlink_accepted;
+  packet cur_victim;
+  bit cur_release;
+  packet cur_release_packet;
+  bit cur_discard;
+  packet cur_discard_packet;
+  bit cur_unlink_ready;
+  bit cur_splice_ready;
+
+  // Commit in progress
+  bit commit_open;
+  bit commit_applied;
+  pool_t commit_pool[NumClasses];
+  int commit_map[NumQueues];
+  pool_t previous_pool[NumClasses];
+  int walk_last;
+  int seen_class[NumQueues];
+
+  // Last cycle's class figures, for the pause rule
+  int last_occupancy[NumClasses];
+  logic [PauseWidth-1:0] last_pause;
+
+  // Event counts
+  int count_slack_refused;
+  int count_link_held;
+  int count_credit_in_run;
+  int count_walk_pop;
+  int count_walk_moves;
+  int count_pause_rise;
+  int count_pause_fall;
+  int count_unlink_refused;
+  int count_quiet_checks;
+  int count_negative_free;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic int random_range(int low, int high);
+    return (high <= low) ? low : low + int'($urandom_range(0, high - low));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'($urandom_range(0, 99)) < percent;
+  endfunction
+
+  function automatic int cells_of_length(int length);
+    return (length + CellBytes - 1) / CellBytes;
+  endfunction
+
+  function automatic int free_of_dut();
+    int f = NumCells;
+    for (int k = 0; k < NumClasses; k++) begin
+      f -= model.max2(int'(cls.occupancy[k]), model.claimed_reserve(k));
+    end
+    return f;
+  endfunction
+
+  // Pools and map at reset, from the register table
+  function automatic void reset_config(output pool_t p[NumClasses], output int m[NumQueues]);
+    for (int k = 0; k < NumClasses; k++) begin
+      p[k] = '{
+          lossless: 0,
+          pushout: 0,
+          alpha: AlphaUnity,
+          reserve: 32,
+          headroom: 0,
+          xoff: 0,
+          xon: 0
+      };
+    end
+    p[AudioClass].lossless = 1;
+    if (NumClasses > 2) begin
+      p[AudioClass].reserve = 512;
+      p[AudioClass].headroom = 320;
+      p[AudioClass].xoff = 512;
+      p[AudioClass].xon = 448;
+      p[VideoClass].pushout = 1;
+    end else begin
+      p[AudioClass].reserve = 4;
+      p[AudioClass].headroom = 4;
+      p[AudioClass].xoff = 4;
+      p[AudioClass].xon = 3;
+      p[0].reserve = 1;
+    end
+    for (int q = 0; q < NumQueues; q++) begin
+      m[q] = q / (NumQueues / NumClasses);
+    end
+  endfunction
+
+  // A legal configuration: reserves and lossless headrooms never sum past the buffer
+  function automatic void random_config(output pool_t p[NumClasses], output int m[NumQueues],
+                                        input bit full_budget, input bit new_map);
+    int weight[NumClasses];
+    int weight_sum;
+    int budget;
+    weight_sum = 0;
+    for (int k = 0; k < NumClasses; k++) begin
+      p[k].lossless = chance(k == AudioClass ? 60 : 10);
+      p[k].pushout = chance(k >= NumClasses / 2 ? 60 : 25);
+      p[k].alpha = random_range(0, 15);
+      weight[k] = random_range(0, 8);
+      weight_sum += weight[k];
+    end
+    budget = full_budget ? NumCells : random_range(0, NumCells);
+    for (int k = 0; k < NumClasses; k++) begin
+      int share = weight_sum == 0 ? 0 : budget * weight[k] / weight_sum;
+      if (p[k].lossless) begin
+        p[k].reserve = random_range(0, share);
+        p[k].headroom = share - p[k].reserve;
+        p[k].xoff = random_range(0, share + 2);
+        p[k].xon = chance(20) ? random_range(p[k].xoff, share + 2) : random_range(0, p[k].xoff);
+      end else begin
+        p[k].reserve = share;
+        p[k].headroom = random_range(0, 3);
+        p[k].xoff = random_range(0, 8);
+        p[k].xon = random_range(0, 8);
+      end
+    end
+    for (int q = 0; q < NumQueues; q++) begin
+      m[q] = new_map ? random_range(0, NumClasses - 1) : model.map[q];
+    end
+  endfunction
+
+  function automatic void default_traffic();
+    gap_max = 3;
+    pct_pop = 30;
+    pct_unlink_ready = 70;
+    pct_splice_ready = 70;
+    release_max = 20;
+    write_max = 10;
+    pct_discard = 5;
+    pct_mismatch = 10;
+    length_mode = 0;
+    fixed_queue = -1;
+    for (int k = 0; k < NumClasses; k++) class_weight[k] = 1;
+  endfunction
+
+  function automatic int pick_class();
+    int sum = 0;
+    int r;
+    for (int k = 0; k < NumClasses; k++) sum += class_weight[k];
+    r = random_range(0, sum - 1);
+    for (int k = 0; k < NumClasses; k++) begin
+      if (r < class_weight[k]) return k;
+      r -= class_weight[k];
+    end
+    return 0;
+  endfunction
+
+  function automatic packet new_packet();
+    packet p = new();
+    int k = pick_class();
+    int choices[$];
+    p.id = next_id++;
+    if (fixed_queue >= 0) begin
+      p.queue = fixed_queue;
+    end else begin
+      for (int q = 0; q < NumQueues; q++) begin
+        if (model.map[q] == k) choices.push_back(q);
+      end
+      p.queue = choices.size() > 0 ? choices[random_range(0, choices.size()-1)] :
+          random_range(0, NumQueues - 1);
+    end
+    p.user_class = chance(pct_mismatch) ? random_range(0, NumClasses - 1) : model.map[p.queue];
+    case (length_mode)
+      1: p.length = fixed_length;
+      default: begin
+        int r = random_range(0, 99);
+        p.length = r < 40 ?
+            MinLenBytes : (r < 80 ? random_range(MinLenBytes, MaxLenBytes) : MaxLenBytes);
+      end
+    endcase
+    p.cells = cells_of_length(p.length);
+    p.discard = chance(pct_discard);
+    p.allocated = 0;
+    return p;
+  endfunction
+
+  // Everything that happens at one clock edge: first we record what the cycle
+  // that ends did, then we choose what the testbench drives in the next one.
+  task automatic step();
+    bit accept;
+    bit next_link_done;
+    packet next_link_packet;
+    bit next_pop_done;
+    packet next_pop_packet;
+    bit next_unlink_done;
+    bit next_unlink_accepted;
+    packet next_victim;
+    bit next_release;
+    packet next_release_packet;
+    bit next_discard;
+    packet next_discard_packet;
+    bit slot_used;
+
+    accept = adm.req_valid && adm.req_ready;
+
+    // Walk steps took effect at the last edge
+    for (int q = 0; q < NumQueues; q++) begin
+      if (int'(cls.queue_class[q]) != seen_class[q]) begin
+        if (!commit_open) fail($sformatf("queue %0d changed class with no commit", q));
+        if (q <= walk_last) fail($sformatf("walk visited queue %0d out of order", q));
+        if (int'(cls.queue_class[q]) != commit_map[q]) begin
+          fail($sformatf(
+               "queue %0d moved to class %0d, not %0d", q, cls.queue_class[q], commit_map[q]));
+        end
+        walk_last = q;
+        count_walk_moves++;
+        model.walk_switch(q, int'(cls.queue_class[q]));
+        seen_class[q] = int'(cls.queue_class[q]);
+      end
+    end
+    if (commit_open && cur_pop_done) count_walk_pop++;
+
+    // Queue operations completed in this cycle
+    if (cur_link_done) model.link(cur_link_packet.queue, cur_link_packet.id, cur_link_packet.cells);
+    if (cur_pop_done) begin
+      // The packet leaves with the class its queue has in the cycle of the strobe
+      cur_pop_packet.klass = int'(cls.queue_class[cur_pop_packet.queue]);
+      model.pop(cur_pop_packet.queue, cur_pop_packet.id, cur_pop_packet.cells);
+    end
+    if (cur_unlink_done && cur_unlink_accepted) begin
+      model.victim(cycle, cur_victim.queue, cur_victim.id, cur_victim.cells);
+    end
+
+    // Credits
+    if (cur_release) begin
+      if (model.busy && model.run_victims > 0) count_credit_in_run++;
+      model.add_credit(cycle, cur_release_packet.klass, cur_release_packet.cells);
+    end
+    if (cur_discard) begin
+      if (model.busy && model.run_victims > 0) count_credit_in_run++;
+      model.discard(cycle, cur_discard_packet.klass, cur_discard_packet.cells);
+    end
+
+    // Answer and request
+    if (adm.resp_valid) begin
+      if (in_state != InWait) fail("answer with no request outstanding");
+      model.response(cycle, adm.resp_admit, int'(adm.resp_class), stat.adm_drop,
+                     int'(stat.adm_drop_queue), stat.lossless_drop, stat.mismatch);
+      if (measure) begin
+        int latency = cycle - last_accept;
+        latency_sum += latency;
+        if (latency > latency_max) latency_max = latency;
+      end
+      last_response = cycle;
+    end else if (stat.adm_drop || stat.lossless_drop || stat.mismatch) begin
+      fail("statistics strobe without an answer");
+    end
+    if (accept) begin
+      if (model.free_space(model.occupancy) < 0) count_negative_free++;
+      model.accept(cycle, int'(adm.req_queue), int'(adm.req_class), int'(adm.req_cells));
+      if (measure && last_accept >= 0) begin
+        accept_gaps++;
+        accept_gap_sum += cycle - last_accept;
+      end
+      last_accept = cycle;
+    end
+
+    if (cfg.ing_applied) begin
+      if (!commit_open) fail("commit applied with none pending");
+      for (int q = 0; q < NumQueues; q++) begin
+        if (model.map[q] != commit_map[q]) fail($sformatf("walk missed queue %0d", q));
+      end
+      previous_pool = model.pool;
+      model.pool = commit_pool;
+      commit_applied = 1;
+    end
+    model.end_cycle(cycle);
+
+    if (model.busy && cycle - model.accept_cycle > Watchdog) begin
+      $fatal(1, "watchdog: no answer %0d cycles after the request taken in cycle %0d", Watchdog,
+             model.accept_cycle);
+    end
+
+    check_pause();
+    check_counters(accept);
+
+    // Ingress for the next cycle
+    if (in_state == InRequest && accept) in_state = InWait;
+    if (in_state == InWait && adm.resp_valid) begin
+      if (adm.resp_admit) begin
+        in_packet.klass = int'(adm.resp_class);
+        write_list.push_back(in_packet);
+      end
+      in_state = InIdle;
+      in_gap   = random_range(0, gap_max);
+    end
+    if (in_state == InIdle) begin
+      if (force_request_cycle >= 0) begin
+        if (cycle + 1 == force_request_cycle) begin
+          in_packet = new_packet();
+          in_state = InRequest;
+          force_request_cycle = -1;
+        end
+      end else if (in_gap > 0) begin
+        in_gap--;
+      end else if (arrivals_left > 0) begin
+        arrivals_left--;
+        in_packet = new_packet();
+        in_state  = InRequest;
+      end
+    end
+
+    // Writer: one packet at a time takes its cells, is written, then links or is discarded
+    next_discard = 0;
+    if (write_list.size() > 0) begin
+      packet w = write_list[0];
+      if (!w.allocated && free_cells.size() >= w.cells) begin
+        for (int i = 0; i < w.cells; i++) w.cell_ids.push_back(free_cells.pop_front());
+        w.allocated = 1;
+        w.due = cycle + random_range(0, write_max);
+      end
+      if (w.allocated && cycle >= w.due) begin
+        void'(write_list.pop_front());
+        if (w.discard) begin
+          next_discard = 1;
+          next_discard_packet = w;
+          foreach (w.cell_ids[i]) free_cells.push_back(w.cell_ids[i]);
+        end else begin
+          link_fifo.push_back(w);
+        end
+      end
+    end
+
+    // Queue manager: one operation in the cycle that ends, seen as a strobe in the next
+    next_link_done = 0;
+    next_pop_done = 0;
+    next_unlink_done = 0;
+    next_unlink_accepted = 0;
+    slot_used = 0;
+    if (unlink.valid && cur_unlink_ready) begin
+      int q = int'(unlink.queue);
+      slot_used = 1;
+      next_unlink_done = 1;
+      if (queues[q].size() > 0 && queues[q][$].cell_ids[0] == int'(unlink.victim)) begin
+        next_unlink_accepted = 1;
+        next_victim = queues[q].pop_back();
+        evicted.push_back(next_victim);
+      end else begin
+        count_unlink_refused++;
+      end
+    end
+    if (!slot_used) begin
+      bit can_link = 0;
+      bit can_pop = 0;
+      int pop_queue = -1;
+      if (link_fifo.size() > 0) begin
+        if (cls.link_hold[cls.queue_class[link_fifo[0].queue]]) count_link_held++;
+        else can_link = 1;
+      end
+      if (force_pop_cycle == cycle) begin
+        pop_queue = force_pop_queue;
+      end else if (pct_pop > 0 && chance(pct_pop)) begin
+        int choices[$];
+        for (int q = 0; q < NumQueues; q++) begin
+          if (queues[q].size() > 0) choices.push_back(q);
+        end
+        if (choices.size() > 0) pop_queue = choices[random_range(0, choices.size()-1)];
+      end
+      if (pop_queue >= 0 && queues[pop_queue].size() > 0) begin
+        if (cls.slack_active && cls.queue_class[pop_queue] < cls.slack_class &&
+            queues[pop_queue][0].cells > int'(cls.slack_cells)) begin
+          count_slack_refused++;
+        end else begin
+          can_pop = 1;
+        end
+      end
+      if (can_link && (!can_pop || chance(50))) begin
+        next_link_done   = 1;
+        next_link_packet = link_fifo.pop_front();
+        queues[next_link_packet.queue].push_back(next_link_packet);
+      end else if (can_pop) begin
+        next_pop_done = 1;
+        next_pop_packet = queues[pop_queue].pop_front();
+        next_pop_packet.due = cycle + 1 + random_range(1, release_max);
+        reading.push_back(next_pop_packet);
+      end
+    end
+
+    // Dequeue: releases, one a cycle
+    next_release = 0;
+    foreach (reading[i]) begin
+      if (reading[i].due <= cycle + 1) begin
+        next_release = 1;
+        next_release_packet = reading[i];
+        reading.delete(i);
+        foreach (next_release_packet.cell_ids[j])
+        free_cells.push_back(next_release_packet.cell_ids[j]);
+        break;
+      end
+    end
+
+    // Free list: splices of victims
+    if (splice.valid && cur_splice_ready) begin
+      int found = -1;
+      foreach (evicted[i]) begin
+        if (evicted[i].cell_ids[0] == int'(splice.first)) found = i;
+      end
+      if (found < 0) begin
+        fail($sformatf("splice of cell %0d, which starts no evicted packet", splice.first));
+      end else begin
+        packet v = evicted[found];
+        if (v.cell_ids[$] != int'(splice.last)) fail("splice ends on the wrong cell");
+        foreach (v.cell_ids[j]) free_cells.push_back(v.cell_ids[j]);
+        evicted.delete(found);
+      end
+    end
+
+    // Drive the next cycle
+    cur_link_done = next_link_done;
+    cur_link_packet = next_link_packet;
+    cur_pop_done = next_pop_done;
+    cur_pop_packet = next_pop_packet;
+    cur_unlink_done = next_unlink_done;
+    cur_unlink_accepted = next_unlink_accepted;
+    cur_victim = next_victim;
+    cur_release = next_release;
+    cur_release_packet = next_release_packet;
+    cur_discard = next_discard;
+    cur_discard_packet = next_discard_packet;
+    cur_unlink_ready = chance(pct_unlink_ready);
+    cur_splice_ready = chance(pct_splice_ready);
+    drive();
+  endtask
+
+  task automatic drive();
+    adm.req_valid <= in_state == InRequest;
+    if (in_state == InRequest) begin
+      adm.req_queue  <= queue_t'(in_packet.queue);
+      adm.req_class  <= class_t'(in_packet.user_class);
+      adm.req_length <= len_t'(in_packet.length);
+      adm.req_cells  <= pkt_cells_t'(in_packet.cells);
+    end
+
+    qstate.link_done <= cur_link_done;
+    qstate.pop_done <= cur_pop_done;
+    qstate.unlink_done <= cur_unlink_done && cur_unlink_accepted;
+    if (cur_link_done) begin
+      qstate.link_queue <= queue_t'(cur_link_packet.queue);
+      qstate.link_cells <= pkt_cells_t'(cur_link_packet.cells);
+    end
+    if (cur_pop_done) begin
+      qstate.pop_queue <= queue_t'(cur_pop_packet.queue);
+      qstate.pop_cells <= pkt_cells_t'(cur_pop_packet.cells);
+    end
+    unlink.done <= cur_unlink_done;
+    unlink.accepted <= cur_unlink_accepted;
+    if (cur_unlink_done && cur_unlink_accepted) begin
+      qstate.unlink_queue  <= queue_t'(cur_victim.queue);
+      qstate.unlink_cells  <= pkt_cells_t'(cur_victim.cells);
+      unlink.victim_first  <= cell_t'(cur_victim.cell_ids[0]);
+      unlink.victim_last   <= cell_t'(cur_victim.cell_ids[$]);
+      unlink.victim_length <= len_t'(cur_victim.length);
+    end
+    unlink.ready <= cur_unlink_ready;
+    splice.ready <= cur_splice_ready;
+
+    release_credit.valid <= cur_release;
+    if (cur_release) begin
+      release_credit.klass <= class_t'(cur_release_packet.klass);
+      release_credit.cells <= pkt_cells_t'(cur_release_packet.cells);
+    end
+    discard_credit.valid <= cur_discard;
+    if (cur_discard) begin
+      discard_credit.klass <= class_t'(cur_discard_packet.klass);
+      discard_credit.cells <= pkt_cells_t'(cur_discard_packet.cells);
+    end
+
+    for (int q = 0; q < NumQueues; q++) begin
+      int cells = 0;
+      for (int i = 0; i < queues[q].size(); i++) cells += queues[q][i].cells;
+      qstate.nonempty[q]   <= queues[q].size() > 0;
+      qstate.cell_count[q] <= count_t'(cells);
+      qstate.pkt_count[q]  <= count_t'(queues[q].size());
+      if (queues[q].size() > 0) begin
+        qstate.head[q] <= cell_t'(queues[q][0].cell_ids[0]);
+        qstate.head_length[q] <= len_t'(queues[q][0].length);
+        qstate.tail[q] <= cell_t'(queues[q][$].cell_ids[0]);
+        qstate.tail_length[q] <= len_t'(queues[q][$].length);
+      end
+    end
+  endtask
+
+  // Pause follows the occupancy of the cycle before, raise winning over release
+  function automatic void check_pause();
+    for (int k = 0; k < PauseWidth; k++) begin
+      bit expect_new;
+      bit expect_old;
+      pool_t other;
+      if (k >= NumClasses) begin
+        if (pause_tx[k]) fail($sformatf("pause bit %0d of no class is high", k));
+        continue;
+      end
+      expect_new = model.pool[k].lossless && (last_occupancy[k] >= model.pool[k].xoff ||
+                                              (last_pause[k] && last_occupancy[k] > model.pool[k].xon));
+      other = commit_applied ? previous_pool[k] : commit_pool[k];
+      expect_old = other.lossless && (last_occupancy[k] >= other.xoff ||
+                                      (last_pause[k] && last_occupancy[k] > other.xon));
+      if (pause_tx[k] != expect_new && !(commit_open && pause_tx[k] == expect_old)) begin
+        fail($sformatf(
+             "pause of class %0d is %0d with O %0d, XOFF %0d, XON %0d",
+             k,
+             pause_tx[k],
+             last_occupancy[k],
+             model.pool[k].xoff,
+             model.pool[k].xon
+             ));
+      end
+      if (pause_tx[k] && !last_pause[k]) count_pause_rise++;
+      if (!pause_tx[k] && last_pause[k]) count_pause_fall++;
+    end
+    last_pause = pause_tx;
+    for (int k = 0; k < NumClasses; k++) last_occupancy[k] = int'(cls.occupancy[k]);
+  endfunction
+
+  // Between decisions, with no credit in flight, O and I equal the model's
+  function automatic void check_counters(bit accept);
+    int lq[NumQueues];
+    int total;
+    if (model.busy || accept || cur_release || cur_discard || adm.resp_valid) return;
+    if (model.history_cycle[(cycle-1)%HistoryDepth] != cycle - 1) return;
+    lq = model.history[(cycle-1)%HistoryDepth];
+    total = 0;
+    for (int k = 0; k < NumClasses; k++) begin
+      int o = model.settled_occupancy(k);
+      int i = o - model.class_linked(lq, k);
+      total += o;
+      if (int'(cls.occupancy[k]) != o || int'(cls.in_flight[k]) != i) begin
+        fail($sformatf(
+             "class %0d holds O %0d I %0d, model %0d %0d",
+             k,
+             cls.occupancy[k],
+             cls.in_flight[k],
+             o,
+             i
+             ));
+      end
+    end
+    if (int'(cls.total) != total) fail($sformatf("T is %0d, model %0d", cls.total, total));
+    count_quiet_checks++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) step();
+    else drive();
+    cycle++;
+  end
+
+  // Phase control, on the falling edge so that it never races the step above
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic commit(pool_t p[NumClasses], int m[NumQueues]);
+    @(negedge clk);
+    for (int k = 0; k < NumClasses; k++) begin
+      cfg.shadow_pool[k].lossless = p[k].lossless;
+      cfg.shadow_pool[k].pushout = p[k].pushout;
+      cfg.shadow_pool[k].alpha = AlphaWidth'(p[k].alpha);
+      cfg.shadow_pool[k].reserve = count_t'(p[k].reserve);
+      cfg.shadow_pool[k].headroom = count_t'(p[k].headroom);
+      cfg.shadow_pool[k].xoff = count_t'(p[k].xoff);
+      cfg.shadow_pool[k].xon = count_t'(p[k].xon);
+    end
+    for (int q = 0; q < NumQueues; q++) cfg.shadow_map[q] = class_t'(m[q]);
+    commit_pool = p;
+    commit_map = m;
+    walk_last = -1;
+    commit_applied = 0;
+    commit_open = 1;
+    cfg.ing_pending = 1'b1;
+    while (!commit_applied) @(negedge clk);
+    cfg.ing_pending = 1'b0;
+    commit_open = 0;
+  endtask
+
+  task automatic wait_arrivals();
+    while (arrivals_left > 0 || in_state != InIdle || force_request_cycle >= 0) @(negedge clk);
+  endtask
+
+  // Empty every queue and wait for every credit, then every counter must be zero
+  task automatic drain(string phase);
+    int saved_pop = pct_pop;
+    wait_arrivals();
+    pct_pop = 100;
+    while (write_list.size() > 0 || link_fifo.size() > 0 || reading.size() > 0 ||
+           evicted.size() > 0 || cur_release || cur_discard || model.busy) begin
+      @(negedge clk);
+    end
+    for (int q = 0; q < NumQueues; q++) begin
+      while (queues[q].size() > 0 || reading.size() > 0) @(negedge clk);
+    end
+    wait_cycles(4);
+    for (int k = 0; k < NumClasses; k++) begin
+      if (cls.occupancy[k] != 0 || cls.in_flight[k] != 0 || model.settled_occupancy(k) != 0) begin
+        fail($sformatf(
+             "%s: class %0d ends with O %0d I %0d, model O %0d",
+             phase,
+             k,
+             cls.occupancy[k],
+             cls.in_flight[k],
+             model.settled_occupancy(
+                 k
+             )
+             ));
+      end
+    end
+    if (cls.total != 0) fail($sformatf("%s: T ends at %0d", phase, cls.total));
+    if (free_cells.size() != NumCells) begin
+      fail($sformatf("%s: %0d cells back in the free list", phase, free_cells.size()));
+    end
+    pct_pop = saved_pop;
+    $display("%s: done at cycle %0d, %0d errors so far", phase, cycle, errors + model.errors);
+  endtask
+
+  task automatic run_arrivals(int n);
+    arrivals_left = n;
+    wait_arrivals();
+  endtask
+
+  // Random traffic over random legal configurations, with commits under traffic
+  task automatic phase_random(int segments, int arrivals);
+    pool_t p[NumClasses];
+    int m[NumQueues];
+    for (int i = 0; i < segments; i++) begin
+      default_traffic();
+      random_config(p, m, chance(50), chance(50));
+      for (int k = 0; k < NumClasses; k++)
+      class_weight[k] = random_range(0, 8) + (p[k].pushout ? 4 : 0);
+      gap_max = random_range(0, 4);
+      pct_pop = random_range(5, 100);
+      pct_unlink_ready = random_range(20, 100);
+      pct_splice_ready = random_range(20, 100);
+      release_max = random_range(1, 40);
+      write_max = random_range(0, 12);
+      pct_discard = random_range(0, 20);
+      arrivals_left = arrivals;
+      wait_cycles(random_range(10, 200));
+      commit(p, m);
+      wait_arrivals();
+      if (i % 4 == 3) drain($sformatf("random segment %0d", i));
+    end
+    drain("random traffic");
+  endtask
+
+  // Fill one queue up to a class occupancy, and leave pops off for what follows
+  task automatic fill_class(int queue, int length, int cells_wanted);
+    pct_pop = 0;
+    length_mode = 1;
+    fixed_length = length;
+    fixed_queue = queue;
+    pct_mismatch = 0;
+    pct_discard = 0;
+    gap_max = 0;
+    while (model.settled_occupancy(
+        model.map[queue]
+    ) + cells_of_length(
+        length
+    ) <= cells_wanted) begin
+      run_arrivals(1);
+    end
+    while (write_list.size() > 0 || link_fifo.size() > 0) @(negedge clk);
+  endtask
+
+  // Video storm: 64-byte arrivals back to back, each evicting one 64-byte packet
+  task automatic phase_storm();
+    pool_t p[NumClasses];
+    int m[NumQueues];
+    reset_config(p, m);
+    for (int k = 0; k < NumClasses; k++) begin
+      p[k] = '{
+          lossless: 0,
+          pushout: 0,
+          alpha: AlphaMax,
+          reserve: 0,
+          headroom: 0,
+          xoff: 0,
+          xon: 0
+      };
+    end
+    p[0].pushout = 1;
+    default_traffic();
+    pct_unlink_ready = 100;
+    pct_splice_ready = 100;
+    release_max = 4;
+    pct_pop = 0;
+    commit(p, m);
+    for (int q = 0; q < NumQueues; q++) begin
+      if (m[q] == 0) fill_class(q, MinLenBytes, NumCells * (q + 1) / (NumQueues / NumClasses));
+    end
+    fill_class(0, MinLenBytes, NumCells);
+    p[0].pushout = 0;
+    p[VideoClass].pushout = 1;
+    commit(p, m);
+
+    length_mode = 1;
+    fixed_length = MinLenBytes;
+    fixed_queue = VideoClass * (NumQueues / NumClasses);
+    gap_max = 0;
+    pct_pop = 0;
+    accept_gaps = 0;
+    accept_gap_sum = 0;
+    latency_sum = 0;
+    latency_max = 0;
+    last_accept = -1;
+    measure = 1;
+    begin
+      int victims_before = model.victims_total;
+      run_arrivals(StormArrivals);
+      while (model.busy) @(negedge clk);
+      measure = 0;
+      if (model.victims_total - victims_before != StormArrivals) begin
+        fail($sformatf(
+             "storm evicted %0d packets for %0d arrivals",
+             model.victims_total - victims_before,
+             StormArrivals
+             ));
+      end
+    end
+    $display(
+        "storm: cycles per 64-byte pushout arrival %0d.%02d, answer latency mean %0d.%02d max %0d",
+        accept_gap_sum / accept_gaps, (accept_gap_sum * 100 / accept_gaps) % 100,
+        latency_sum / StormArrivals, (latency_sum * 100 / StormArrivals) % 100, latency_max);
+    if (accept_gap_sum > 4 * accept_gaps) begin
+      fail("64-byte pushout arrivals take more than four cycles each");
+    end
+    default_traffic();
+    drain("storm");
+  endtask
+
+  // F below zero: the arrival that cannot fit is dropped and nothing is evicted
+  task automatic phase_negative_free();
+    pool_t p[NumClasses];
+    int m[NumQueues];
+    int low_cells;
+    int video_cells;
+    int raise;
+    reset_config(p, m);
+    for (int k = 0; k < NumClasses; k++) begin
+      if (!p[k].lossless) p[k].reserve = 0;
+    end
+    if (NumClasses > 2) begin
+      low_cells = 350;
+      video_cells = 866;
+      raise = 300;
+    end else begin
+      p[AudioClass].lossless = 0;
+      p[AudioClass].headroom = 0;
+      low_cells = 6;
+      video_cells = 6;
+      raise = 0;
+    end
+    p[VideoClass].pushout = 1;
+    default_traffic();
+    pct_pop = 0;
+    commit(p, m);
+    fill_class(0, CellBytes, low_cells);
+    fill_class(VideoClass * (NumQueues / NumClasses), CellBytes, video_cells);
+
+    // Reserve over what is in use, so F goes negative
+    if (NumClasses > 2) begin
+      p[AudioClass].reserve += raise;
+    end else begin
+      p[0].reserve = 4;
+      p[1].reserve = 12;
+    end
+    commit(p, m);
+    $display("negative F: F is %0d before the arrivals", free_of_dut());
+    if (free_of_dut() >= 0) fail("set-up did not make F negative");
+    length_mode = 1;
+    pct_pop = 0;
+    fixed_queue = VideoClass * (NumQueues / NumClasses);
+    fixed_length = MaxLenBytes;
+    begin
+      int victims_before = model.victims_total;
+      run_arrivals(3);
+      if (NumClasses > 2 && model.victims_total != victims_before) begin
+        fail("an arrival that could not fit evicted");
+      end
+    end
+    fixed_length = MinLenBytes;
+    run_arrivals(3);
+    fixed_queue = 0;
+    run_arrivals(3);
+    fixed_queue = AudioClass * (NumQueues / NumClasses);
+    run_arrivals(3);
+    default_traffic();
+    length_mode = 0;
+    run_arrivals(60);
+    drain("negative F");
+  endtask
+
+  // A lone lower-class packet popped at every cycle around a pushout decision
+  task automatic phase_pop_sweep();
+    pool_t p[NumClasses];
+    int m[NumQueues];
+    int low_length;
+    low_length = 2 * CellBytes;
+    reset_config(p, m);
+    for (int k = 0; k < NumClasses; k++) begin
+      p[k] = '{
+          lossless: 0,
+          pushout: 0,
+          alpha: AlphaMax,
+          reserve: 0,
+          headroom: 0,
+          xoff: 0,
+          xon: 0
+      };
+    end
+    p[VideoClass].pushout = 1;
+    for (int offset = -3; offset <= 4; offset++) begin
+      for (int wanted = 1; wanted <= 2; wanted++) begin
+        default_traffic();
+        pct_unlink_ready = 100;
+        pct_pop = 0;
+        commit(p, m);
+        fill_class(0, low_length, 2);
+        fill_class(VideoClass * (NumQueues / NumClasses), CellBytes, NumCells - 2);
+        pct_pop = 0;
+        length_mode = 1;
+        fixed_length = wanted * CellBytes;
+        fixed_queue = VideoClass * (NumQueues / NumClasses);
+        @(negedge clk);
+        force_request_cycle = cycle + 3;
+        force_pop_cycle = force_request_cycle + offset;
+        force_pop_queue = 0;
+        wait_arrivals();
+        wait_cycles(8);
+        force_pop_cycle = -1;
+        default_traffic();
+        drain($sformatf("pop at %0d cycles from a decision wanting %0d cells", offset, wanted));
+      end
+    end
+  endtask
+
+  // One packet in each lower-class queue, taken by pops while the unlink waits for qmgr
+  task automatic phase_refused(int rounds);
+    pool_t p[NumClasses];
+    int m[NumQueues];
+    int per_class = NumQueues / NumClasses;
+    reset_config(p, m);
+    for (int k = 0; k < NumClasses; k++) begin
+      p[k] = '{
+          lossless: 0,
+          pushout: 0,
+          alpha: AlphaMax,
+          reserve: 0,
+          headroom: 0,
+          xoff: 0,
+          xon: 0
+      };
+    end
+    p[VideoClass].pushout = 1;
+    for (int round = 0; round < rounds; round++) begin
+      default_traffic();
+      pct_pop = 0;
+      commit(p, m);
+      for (int q = 0; q < per_class; q++) fill_class(q, CellBytes, q + 1);
+      fill_class(VideoClass * per_class, CellBytes, NumCells - per_class);
+      length_mode = 1;
+      fixed_length = MinLenBytes;
+      fixed_queue = VideoClass * per_class;
+      pct_pop = 100;
+      pct_unlink_ready = 15;
+      release_max = 3;
+      pct_discard = 30;
+      run_arrivals(per_class);
+      default_traffic();
+      drain($sformatf("refused unlinks, round %0d", round));
+    end
+  endtask
+
+  // Reserves moved under a full buffer, so an arrival inside its reserve or headroom
+  // still fails T + n <= NumCells
+  task automatic phase_backstop();
+    pool_t p[NumClasses];
+    int m[NumQueues];
+    int per_class = NumQueues / NumClasses;
+    for (int lossless = 0; lossless <= 1; lossless++) begin
+      reset_config(p, m);
+      for (int k = 0; k < NumClasses; k++) begin
+        p[k] = '{
+            lossless: 0,
+            pushout: 0,
+            alpha: AlphaUnity,
+            reserve: 0,
+            headroom: 0,
+            xoff: 0,
+            xon: 0
+        };
+      end
+      p[VideoClass].pushout = 1;
+      default_traffic();
+      pct_pop = 0;
+      commit(p, m);
+      fill_class(0, CellBytes, 4);
+      fill_class(VideoClass * per_class, MaxLenBytes, NumCells - 4);
+      fill_class(VideoClass * per_class, CellBytes, NumCells - 4);
+      p[0].reserve = NumCells / 2;
+      p[0].lossless = lossless;
+      p[VideoClass].reserve = NumCells / 2;
+      commit(p, m);
+      length_mode  = 1;
+      fixed_length = 2 * CellBytes;
+      fixed_queue  = 0;
+      run_arrivals(2);
+      default_traffic();
+      drain($sformatf("backstop, lossless %0d", lossless));
+    end
+  endtask
+
+  // Audio with small thresholds, so pause rises and falls many times
+  task automatic phase_pause();
+    pool_t p[NumClasses];
+    int m[NumQueues];
+    reset_config(p, m);
+    for (int k = 0; k < NumClasses; k++) p[k].reserve = 0;
+    p[AudioClass] = '{
+        lossless: 1,
+        pushout: 0,
+        alpha: AlphaUnity,
+        reserve: NumCells / 4,
+        headroom: NumCells / 4,
+        xoff: NumCells / 8,
+        xon: NumCells / 16
+    };
+    default_traffic();
+    class_weight[AudioClass] = 8;
+    pct_pop = 40;
+    commit(p, m);
+    run_arrivals(400);
+    p[AudioClass].xon = p[AudioClass].xoff + 2;
+    commit(p, m);
+    run_arrivals(200);
+    drain("pause");
+  endtask
+
+  initial begin
+    int seed;
+    int arrivals;
+    pool_t p[NumClasses];
+    int m[NumQueues];
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    arrivals = (NumCells > 64) ? 600 : 150;
+
+    model = new();
+    reset_config(p, m);
+    model.pool = p;
+    previous_pool = p;
+    model.map = m;
+    for (int q = 0; q < NumQueues; q++) seen_class[q] = m[q];
+    for (int c = 0; c < NumCells; c++) free_cells.push_back(c);
+    cycle = 0;
+    errors = 0;
+    next_id = 1;
+    in_state = InIdle;
+    in_gap = 0;
+    last_accept = -1;
+    last_response = -1;
+    measure = 0;
+    arrivals_left = 0;
+    force_request_cycle = -1;
+    force_pop_cycle = -1;
+    commit_open = 0;
+    default_traffic();
+    cfg.ing_pending = 1'b0;
+    cfg.shadow_map = '{default: '0};
+    cfg.shadow_pool = '{default: '0};
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Reset values first, then the directed cases, then random configurations
+    run_arrivals(arrivals);
+    drain("reset configuration");
+    phase_storm();
+    phase_negative_free();
+    phase_pop_sweep();
+    phase_refused(8);
+    phase_backstop();
+    phase_pause();
+    phase_random(24, arrivals);
+
+    $display("decisions: %0d admitted, %0d by pushout, %0d dropped, %0d victims",
+             model.decisions[OutcomeAdmit], model.decisions[OutcomeRun],
+             model.decisions[OutcomeDrop], model.victims_total);
+    $display("events: %0d pops refused by slack, %0d link waits, %0d credits during runs",
+             count_slack_refused, count_link_held, count_credit_in_run);
+    $display("events: %0d unlinks refused, %0d walk moves, %0d pops during walks",
+             count_unlink_refused, count_walk_moves, count_walk_pop);
+    $display("events: %0d pause rises, %0d falls, %0d counter checks, %0d decisions with F < 0",
+             count_pause_rise, count_pause_fall, count_quiet_checks, count_negative_free);
+    errors += model.errors;
+    if (errors != 0) begin
+      $display("TEST FAILED admit unit test with %0d errors", errors);
+      $fatal(1, "admit unit test: %0d errors", errors);
+    end
+    $display("TEST PASSED admit unit test");
+    $finish;
+  end
+
+endmodule
