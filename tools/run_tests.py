@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures as cf
+import json
 import os
 import re
 import shlex
@@ -17,6 +18,18 @@ SIMULATORS = ("poppy", "verilator")
 PASS_LINE = re.compile(r"^\s*TEST PASSED\b", re.M)
 FAIL_LINE = re.compile(r"^\s*TEST FAILED\b", re.M)
 SEED = "1"
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
+LINE_GOAL = 90
+BRANCH_GOAL = 90
+
+
+class Problem(str):
+    """A failure text with its kind: build, timeout, crash or fail."""
+
+    def __new__(cls, kind, text):
+        problem = super().__new__(cls, text)
+        problem.kind = kind
+        return problem
 
 
 class Test:
@@ -29,6 +42,7 @@ class Test:
         if options:
             raise ValueError(f"unknown option {', '.join(options)}")
         self.plusargs = plusargs
+        self.sources = filelist
 
 
 def read_tests(path):
@@ -71,6 +85,39 @@ def read_known(path):
     return known
 
 
+def flatten(path, rtl=None, seen=()):
+    """Reads a file list with its nested lists into absolute words, moving rtl/ to rtl."""
+    words = []
+    base = path.parent
+    where = path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
+
+    def place(word):
+        full = Path(os.path.normpath(base / word))
+        if rtl is not None and full.is_relative_to(ROOT / "rtl"):
+            full = rtl / full.relative_to(ROOT / "rtl")
+        if not full.exists():
+            raise ValueError(f"{where}: no {word}")
+        return full
+
+    if path in seen:
+        raise ValueError(f"{where}: reads itself")
+    tokens = iter(" ".join(line.split("//", 1)[0] for line in path.read_text().splitlines()).split())
+    for token in tokens:
+        if token == "-F":
+            words += flatten(place(next(tokens, "")), rtl, seen + (path,))
+        elif token in ("-y", "-v"):
+            words += [token, str(place(next(tokens, "")))]
+        elif token.startswith("+incdir+"):
+            words += ["+incdir+" + "+".join(str(place(part)) for part in token[8:].split("+") if part)]
+        elif token.startswith("+define+"):
+            words.append(token)
+        elif token.startswith(("-", "+")):
+            raise ValueError(f"{where}: cannot read {token}")
+        else:
+            words.append(str(place(token)))
+    return words
+
+
 def run(command, folder, log_name, limit):
     """Runs a command into its log; returns (exit code or None on time-out, log text)."""
     folder.mkdir(parents=True, exist_ok=True)
@@ -89,48 +136,251 @@ def run(command, folder, log_name, limit):
     return code, log_path.read_text(errors="replace")
 
 
-def judge(code, text, limit):
+def judge(code, text, limit, log_path):
+    see = f", see {log_path.relative_to(ROOT)}"
     if code is None:
-        return f"wall-clock limit of {limit:.0f} s reached"
+        return Problem("timeout", f"wall-clock limit of {limit:.0f} s reached{see}")
+    if code < 0:
+        return Problem("crash", f"ended by signal {-code}{see}")
     if code != 0:
-        return f"exit code {code}"
+        return Problem("fail", f"exit code {code}{see}")
     if FAIL_LINE.search(text):
-        return "testbench reported TEST FAILED"
+        return Problem("fail", f"testbench reported TEST FAILED{see}")
     if not PASS_LINE.search(text):
-        return "no TEST PASSED line"
+        return Problem("fail", f"no TEST PASSED line{see}")
     return None
 
 
-def run_poppy(test, folder, limit):
-    command = ["poppy", "sim", "-F", test.filelist, "--top", test.top, "--seed", SEED,
-               "--threads", "1"]
+def build_problem(code, limit, log_path):
+    if code is None:
+        return Problem("timeout", f"build hit the wall-clock limit of {limit:.0f} s")
+    if code != 0:
+        return Problem("build", f"build failed, see {log_path.relative_to(ROOT)}")
+    return None
+
+
+def run_poppy(test, folder, limit, elaborate):
+    sources = ["-F", test.sources, "--top", test.top]
+    # A changed RTL copy is elaborated first, so a build error is not taken for a failing test
+    if elaborate:
+        code, _ = run(["poppy", "elab"] + sources, folder, "elab.log", limit)
+        problem = build_problem(code, limit, folder / "elab.log")
+        if problem:
+            return problem
+    command = ["poppy", "sim"] + sources + ["--seed", SEED, "--threads", "1"]
     if test.random_module:
         command += [f"--two-state=random:{SEED}", "--two-state-module", test.random_module]
     code, text = run(command + test.plusargs, folder, "run.log", limit)
-    problem = judge(code, text, limit)
-    return problem and f"{problem}, see {(folder / 'run.log').relative_to(ROOT)}"
+    return judge(code, text, limit, folder / "run.log")
 
 
-def build_verilator(filelist, top, folder, limit, build_jobs):
+def build_verilator(sources, top, folder, limit, build_jobs, options):
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-               "--x-assign", "unique", "--x-initial", "unique",
-               "--top-module", top, "-F", filelist, "-Mdir", "obj", "-o", "sim",
+               "--x-assign", "unique", "--x-initial", "unique", *options,
+               "--top-module", top, "-F", sources, "-Mdir", "obj", "-o", "sim",
                "--build-jobs", str(build_jobs)]
     code, _ = run(command, folder, "build.log", limit)
-    if code is None:
-        return f"build hit the wall-clock limit of {limit:.0f} s"
-    if code != 0:
-        return f"build failed, see {(folder / 'build.log').relative_to(ROOT)}"
-    return None
+    return build_problem(code, limit, folder / "build.log")
 
 
-def run_verilator(test, model, folder, limit):
+def run_verilator(test, model, folder, limit, coverage):
     command = [model / "obj" / "sim", f"+verilator+seed+{SEED}"]
     if test.random_module:
         command.append("+verilator+rand+reset+2")
+    if coverage:
+        (folder / "coverage.dat").unlink(missing_ok=True)
+        command.append("+verilator+coverage+file+coverage.dat")
     code, text = run(command + test.plusargs, folder, "run.log", limit)
-    problem = judge(code, text, limit)
-    return problem and f"{problem}, see {(folder / 'run.log').relative_to(ROOT)}"
+    return judge(code, text, limit, folder / "run.log")
+
+
+def read_points(path):
+    """Reads a Verilator coverage file into (fields, count) pairs."""
+    points = []
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if line.startswith("#") or not line.strip():
+            continue
+        match = re.fullmatch(r"C '(.*)' (\d+)", line)
+        if not match:
+            raise ValueError(f"{path.name}:{number}: cannot read the line")
+        fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if part)
+        if "f" in fields:
+            fields["f"] = repository_path(fields["f"])
+        points.append((fields, int(match.group(2))))
+    return points
+
+
+def repository_path(name):
+    full = Path(os.path.normpath(name))
+    return str(full.relative_to(ROOT)) if full.is_relative_to(ROOT) else str(full)
+
+
+def read_coverage_waivers(path):
+    """Returns (file, first line, last line, text, reason, where) for each exclusion."""
+    waivers = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        where = f"{path.relative_to(ROOT)}:{number}"
+        match = re.fullmatch(r'\s*(\S+)\s+(?:(\d+)(?:-(\d+))?|"([^"]+)")\s+(\S.*)', line)
+        if not match:
+            raise ValueError(f"{where}: expected a file, a line, lines or \"text\", then the reason")
+        name, first, last, text, reason = match.groups()
+        if not (ROOT / name).is_file():
+            raise ValueError(f"{where}: no file {name}")
+        first = int(first) if first else None
+        waivers.append((name, first, int(last) if last else first, text, reason, where))
+    return waivers
+
+
+def percent(hit, total):
+    return "-" if not total else f"{int(1000 * hit / total) / 10:.1f}%"
+
+
+def report_coverage(tests, build, waivers_path, outcomes):
+    """Merges the runs' coverage, writes the reports and returns whether the goals are met."""
+    problems = []
+    notes = []
+
+    # Coverage files of the runs
+    status = {item["test"]: item["status"] for item in outcomes if item["simulator"] == "verilator"}
+    data = []
+    for test in tests.values():
+        path = build / test.name / "verilator" / "coverage.dat"
+        if path.is_file():
+            data.append(path)
+        elif status.get(test.name) == "KNOWN":
+            notes.append(f"{test.name} left no coverage data and is a known issue")
+        else:
+            problems.append(f"{test.name} left no coverage data")
+    if not data:
+        raise ValueError("no run left coverage data")
+
+    # Merge, and the line view of the merge
+    merged = build / "coverage.dat"
+    info = build / "coverage.info"
+    for command in (["verilator_coverage", "--write", merged, *data],
+                    ["verilator_coverage", "--write-info", info, merged]):
+        done = subprocess.run([str(word) for word in command], cwd=build, capture_output=True,
+                              text=True, timeout=600)
+        if done.returncode != 0:
+            raise ValueError(f"{command[1]} failed: {(done.stdout + done.stderr).strip()}")
+    points = read_points(merged)
+
+    # Shipped RTL, and that every file of it is simulated
+    shipped = [repository_path(word) for word in flatten(ROOT / "rtl" / "utm_top.f")]
+    simulated = set()
+    for test in tests.values():
+        simulated.update(repository_path(word) for word in flatten(test.filelist))
+    for name in shipped:
+        if name not in simulated:
+            problems.append(f"{name} is in no test's file list")
+
+    # Lines as Verilator's export gives them, hit if any instance ran them
+    lines = {name: {} for name in shipped}
+    current = None
+    for number, line in enumerate(info.read_text().splitlines(), 1):
+        if line.startswith("SF:"):
+            current = lines.get(repository_path(line[3:]))
+        elif line.startswith("DA:") and current is not None:
+            match = re.fullmatch(r"DA:(\d+),(\d+)(?:,.*)?", line)
+            if not match:
+                raise ValueError(f"{info.name}:{number}: cannot read the line")
+            at, count = int(match.group(1)), int(match.group(2))
+            current[at] = max(current.get(at, 0), count)
+
+    # Branches and cover points, merged over instances and tests
+    branches = {name: {} for name in shipped}
+    covers = {}
+    for fields, count in points:
+        key = tuple(sorted((name, value) for name, value in fields.items() if name != "h"))
+        if fields.get("t") == "branch" and fields.get("f") in branches:
+            found = branches[fields["f"]]
+            found[key] = (int(fields.get("l", 0)), fields.get("o", ""), found.get(key, (0, "", 0))[2] + count)
+        elif fields.get("t") in ("user", "covergroup"):
+            label = fields.get("o") or fields.get("page", "").split("/", 1)[-1]
+            if fields.get("bin"):
+                label += "." + fields["bin"]
+            label = f"{label} ({fields.get('f', '?')}:{fields.get('l', '?')})"
+            covers[label] = covers.get(label, 0) + count
+    if not covers:
+        problems.append("the testbenches hold no cover point")
+
+    # Exclusions
+    if not waivers_path.is_file():
+        raise ValueError(f"no exclusion list {waivers_path.relative_to(ROOT)}")
+    waivers = read_coverage_waivers(waivers_path)
+    sources = {name: (ROOT / name).read_text(errors="replace").splitlines() for name in shipped}
+    waived = {name: set() for name in shipped}
+    for name, first, last, text, reason, where in waivers:
+        if name not in sources:
+            raise ValueError(f"{where}: {name} is not shipped RTL")
+        measured = set(lines[name]) | {at for at, _, _ in branches[name].values()}
+        if text:
+            chosen = {at for at in measured if text in sources[name][at - 1]}
+        else:
+            chosen = measured & set(range(first, last + 1))
+        if not chosen:
+            problems.append(f"{where}: the exclusion matches no measured line")
+        waived[name] |= chosen
+
+    # Per-file figures
+    table = [("file", "lines", "", "branches", "", "excluded")]
+    missed = []
+    empty = []
+    totals = [0, 0, 0, 0, 0]
+    for name in shipped:
+        kept_lines = {at: count for at, count in lines[name].items() if at not in waived[name]}
+        kept_branches = [item for item in branches[name].values() if item[0] not in waived[name]]
+        figures = [sum(1 for count in kept_lines.values() if count), len(kept_lines),
+                   sum(1 for item in kept_branches if item[2]), len(kept_branches),
+                   len(waived[name])]
+        if not figures[1] and not figures[3]:
+            empty.append(name)
+            continue
+        totals = [a + b for a, b in zip(totals, figures)]
+        table.append((name, f"{figures[0]}/{figures[1]}", percent(figures[0], figures[1]),
+                      f"{figures[2]}/{figures[3]}", percent(figures[2], figures[3]),
+                      str(figures[4])))
+        for at in sorted(at for at, count in kept_lines.items() if not count):
+            missed.append(f"{name}:{at}: line   {sources[name][at - 1].strip()}")
+        for at, kind, count in sorted(kept_branches):
+            if not count:
+                missed.append(f"{name}:{at}: {kind:6} {sources[name][at - 1].strip()}")
+    table.append(("total", f"{totals[0]}/{totals[1]}", percent(totals[0], totals[1]),
+                  f"{totals[2]}/{totals[3]}", percent(totals[2], totals[3]), str(totals[4])))
+    table.append(("goal", "", f"{LINE_GOAL}%", "", f"{BRANCH_GOAL}%", ""))
+    if not totals[1] or not totals[3]:
+        problems.append("no line or branch of the RTL was measured")
+    if totals[0] * 100 < LINE_GOAL * totals[1]:
+        problems.append(f"line coverage {percent(totals[0], totals[1])} is below {LINE_GOAL}%")
+    if totals[2] * 100 < BRANCH_GOAL * totals[3]:
+        problems.append(f"branch coverage {percent(totals[2], totals[3])} is below {BRANCH_GOAL}%")
+
+    # Cover points
+    never = sorted(label for label, count in covers.items() if not count)
+    for label in never:
+        problems.append(f"cover point {label} was never hit")
+
+    # Reports
+    widths = [max(len(row[column]) for row in table) for column in range(6)]
+    summary = [f"Line and branch coverage of the RTL over {len(data)} runs, "
+               f"exclusions from {waivers_path.relative_to(ROOT)}", ""]
+    summary += ["  ".join(cell.rjust(width) if column else cell.ljust(width)
+                          for column, (cell, width) in enumerate(zip(row, widths))).rstrip()
+                for row in table]
+    if empty:
+        summary += ["", "No line or branch measured in " + ", ".join(empty)]
+    summary += ["", f"Cover points: {len(covers) - len(never)} of {len(covers)} hit"]
+    summary += [""] + notes + problems + ["coverage: " + ("met" if not problems else "NOT met")]
+    (build / "summary.txt").write_text("\n".join(summary) + "\n")
+    (build / "missed.txt").write_text("".join(line + "\n" for line in missed))
+    (build / "cover_points.txt").write_text(
+        "".join(f"{count:10}  {label}\n" for label, count in sorted(covers.items())))
+    print("\n".join(summary))
+    print(f"see {(build / 'missed.txt').relative_to(ROOT)} and "
+          f"{(build / 'cover_points.txt').relative_to(ROOT)}")
+    return not problems
 
 
 def main():
@@ -142,8 +392,17 @@ def main():
     parser.add_argument("--run-limit", type=float, default=600)
     parser.add_argument("--build-limit", type=float, default=1200)
     parser.add_argument("--simulators", default=",".join(SIMULATORS))
+    parser.add_argument("--rtl", help="run against this copy of rtl/")
+    parser.add_argument("--results", help="write each run's outcome to this JSON file")
+    parser.add_argument("--coverage", action="store_true",
+                        help="line, branch and cover point coverage under Verilator")
+    parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
     parser.add_argument("tests", nargs="*", help="run only these")
     args = parser.parse_args()
+    if args.coverage:
+        args.simulators = "verilator"
+        if args.rtl:
+            parser.error("--coverage measures rtl/ itself, not a copy")
 
     try:
         tests = read_tests(ROOT / args.list)
@@ -170,6 +429,22 @@ def main():
         return 1
     build = (ROOT / args.build).resolve()
 
+    # File lists moved onto the RTL copy
+    if args.rtl:
+        rtl = (ROOT / args.rtl).resolve()
+        try:
+            if not (rtl / "utm_top.f").is_file():
+                raise ValueError(f"{args.rtl} holds no utm_top.f")
+            for test in tests.values():
+                label = str(test.filelist.relative_to(ROOT)).replace("/", "_")
+                test.sources = build / "filelists" / label
+                test.sources.parent.mkdir(parents=True, exist_ok=True)
+                test.sources.write_text("\n".join(flatten(test.filelist, rtl)) + "\n")
+        except (OSError, ValueError) as error:
+            print(f"rtl copy: {error}")
+            print("0 passed, 1 failed")
+            return 1
+
     # Verilator models shared by tests of the same list and top
     models = {}
     for test in tests.values():
@@ -180,6 +455,7 @@ def main():
     build_jobs = max(1, args.jobs // max(1, len(models)))
 
     results = []
+    outcomes = []
 
     def report(simulator, test, problem, seconds):
         if problem is None:
@@ -189,6 +465,9 @@ def main():
             status = "KNOWN" if test.name in known else "FAIL"
             note = problem + (f" (known issue: {known[test.name]})" if test.name in known else "")
         results.append(status)
+        outcomes.append({"test": test.name, "simulator": simulator, "status": status,
+                         "kind": getattr(problem, "kind", "fail") if problem else "pass",
+                         "note": note, "seconds": round(seconds, 1)})
         print(f"{status:5}  {simulator:9}  {test.name:32}  {seconds:7.1f} s  {note}".rstrip(),
               flush=True)
 
@@ -205,11 +484,15 @@ def main():
         for test in tests.values():
             if "poppy" in simulators:
                 folder = build / test.name / "poppy"
-                submit(("poppy", test), run_poppy, test, folder, test.limit or args.run_limit)
+                submit(("poppy", test), run_poppy, test, folder, test.limit or args.run_limit,
+                       bool(args.rtl))
         if "verilator" in simulators:
+            options = COVERAGE_OPTIONS if args.coverage else []
             for (filelist, top), folder in models.items():
-                submit(("model", (filelist, top)), build_verilator, filelist, top, folder,
-                       args.build_limit, build_jobs)
+                sources = next(test.sources for test in tests.values()
+                               if (test.filelist, test.top) == (filelist, top))
+                submit(("model", (filelist, top)), build_verilator, sources, top, folder,
+                       args.build_limit, build_jobs, options)
 
         while pending:
             done, _ = cf.wait(pending, return_when=cf.FIRST_COMPLETED)
@@ -228,7 +511,7 @@ def main():
                         else:
                             folder = build / test.name / "verilator"
                             submit(("verilator", test), run_verilator, test, models[subject],
-                                   folder, test.limit or args.run_limit)
+                                   folder, test.limit or args.run_limit, args.coverage)
                 else:
                     report(kind, subject, problem, seconds)
 
@@ -237,6 +520,17 @@ def main():
     print(f"known issues: {results.count('KNOWN')} failed as listed, "
           f"{results.count('XPASS')} passed though listed")
     print(f"{passed} passed, {failed} failed")
+    if args.results:
+        results_path = ROOT / args.results
+        results_path.parent.mkdir(parents=True, exist_ok=True)
+        results_path.write_text(json.dumps(outcomes, indent=1) + "\n")
+    if args.coverage:
+        try:
+            covered = report_coverage(tests, build, ROOT / args.waivers, outcomes)
+        except (OSError, ValueError, subprocess.SubprocessError) as error:
+            print(f"coverage: {error}")
+            covered = False
+        return 0 if covered and not failed else 1
     return 1 if failed else 0
 
 
