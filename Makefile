@@ -15,7 +15,7 @@ DEFINES_small := +define+UTM_SMALL
 
 include tools/tools.mk
 
-.PHONY: ci tools-present lint elab test synth clean
+.PHONY: ci tools-present lint elab test coverage mutants synth clean
 
 ci: tools-present
 	$(MAKE) -k lint elab test
@@ -46,6 +46,14 @@ elab-%:
 # Tests on both simulators
 test:
 	$(TEST_RUNNER) -j $(JOBS) --build $(BUILD)/test $(TESTS)
+
+# Line, branch and cover point coverage of the test list under Verilator
+coverage:
+	$(TEST_RUNNER) -j $(JOBS) --coverage --build $(BUILD)/coverage
+
+# Planted faults of the units in dv/mutants/joined.list, each on its own copy of rtl/
+mutants:
+	python3 dv/mutants/run.py -j $(JOBS) --joined --build $(BUILD)/mutants
 
 # Synthesis at the slow corner
 synth:

@@ -1,0 +1,186 @@
+#!/usr/bin/env python3
+"""Runs each mutant of the table against its test, on a copy of rtl/."""
+
+import argparse
+import concurrent.futures as cf
+import json
+import shutil
+import subprocess
+import sys
+
+from table import ROOT, TABLE, read_list, read_table, write_table
+
+RUNNER = ROOT / "tools" / "run_tests.py"
+MOST_WAIVED = 2
+
+
+def run_test(test, rtl, folder, options):
+    """Runs one test on an RTL copy; returns no-build, killed, crash, timeout, passed or an error."""
+    results = folder / "results.json"
+    results.unlink(missing_ok=True)
+    command = [sys.executable, str(RUNNER), "--rtl", str(rtl), "--build", str(folder / "test"),
+               "--results", str(results), *options, test]
+    with open(folder / "run.log", "w") as log:
+        subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                       stdin=subprocess.DEVNULL)
+    if not results.is_file():
+        return f"error: no results, see {(folder / 'run.log').relative_to(ROOT)}"
+    outcomes = json.loads(results.read_text())
+    if not outcomes:
+        return f"error: no run, see {(folder / 'run.log').relative_to(ROOT)}"
+    if any(item["status"] in ("KNOWN", "XPASS") for item in outcomes):
+        return f"error: {test} is a known issue"
+    kinds = {item["kind"] for item in outcomes}
+    for kind, status in (("build", "no-build"), ("fail", "killed"), ("crash", "crash"),
+                         ("timeout", "timeout")):
+        if kind in kinds:
+            return status
+    return "passed"
+
+
+def line_holds(root, row):
+    path = root / row["file"]
+    lines = path.read_text().split("\n") if path.is_file() else []
+    number = int(row["line"])
+    return 0 < number <= len(lines) and lines[number - 1] == row["old"], lines
+
+
+def prepare(folder, row=None):
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    if row:
+        holds, lines = line_holds(folder, row)
+        if not holds:
+            return False
+        lines[int(row["line"]) - 1] = row["new"]
+        (folder / row["file"]).write_text("\n".join(lines))
+    return True
+
+
+def mutant(row, build, options):
+    folder = build / row["id"]
+    if not prepare(folder, row):
+        return "line gone"
+    status = run_test(row["test"], folder / "rtl", folder, options)
+    return "survived" if status == "passed" else status
+
+
+def baseline(test, build, options):
+    folder = build / "baseline" / test
+    prepare(folder)
+    return run_test(test, folder / "rtl", folder, options)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("units", nargs="*", help="run only the rows of these units")
+    parser.add_argument("--joined", nargs="?", const="dv/mutants/joined.list",
+                        help="run the units of this list, dv/mutants/joined.list if none is named")
+    parser.add_argument("--ids", help="run only these rows, by id, comma separated")
+    parser.add_argument("--table", default=str(TABLE.relative_to(ROOT)))
+    parser.add_argument("--waivers", default="dv/mutants/waivers.list")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("-j", "--jobs", type=int, default=8, help="runs at once, two a mutant")
+    parser.add_argument("--simulators", help="passed to the test runner")
+    parser.add_argument("--update", action="store_true",
+                        help="write the outcomes into the table, and drop rows that no longer build "
+                             "or whose line is gone")
+    args = parser.parse_args()
+
+    try:
+        table_path = ROOT / args.table
+        if not table_path.is_file():
+            raise ValueError(f"no table {args.table}")
+        rows = read_table(table_path)
+        waivers = read_list(ROOT / args.waivers, reasons=True)
+        units = set(args.units)
+        if args.joined:
+            joined = set(read_list(ROOT / args.joined, reasons=False))
+            if not joined:
+                raise ValueError(f"{args.joined} names no unit")
+            units |= joined
+        chosen = [row for row in rows if not units or row["unit"] in units]
+        if args.ids:
+            ids = set(args.ids.split(","))
+            chosen = [row for row in chosen if row["id"] in ids]
+        missing = units - {row["unit"] for row in rows}
+        if missing:
+            raise ValueError(f"the table has no row of {' '.join(sorted(missing))}")
+        if not chosen:
+            raise ValueError("no row chosen")
+        stray = set(waivers) - {row["id"] for row in rows}
+        if stray:
+            raise ValueError(f"waivers name no row {' '.join(sorted(stray))}")
+    except (OSError, ValueError) as error:
+        print(f"mutants: {error}")
+        return 1
+    build = (ROOT / args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    options = ["-j", "2"] + (["--simulators", args.simulators] if args.simulators else [])
+
+    # Every test first passes on an unchanged copy
+    outcomes = {row["id"]: "line gone" for row in chosen if not line_holds(ROOT, row)[0]}
+    live = [row for row in chosen if row["id"] not in outcomes]
+    tests = sorted({row["test"] for row in live})
+    with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        clean = dict(zip(tests, pool.map(lambda test: baseline(test, build, options), tests)))
+        runnable = [row for row in live if clean[row["test"]] == "passed"]
+        outcomes.update(zip((row["id"] for row in runnable),
+                            pool.map(lambda row: mutant(row, build, options), runnable)))
+    for row in live:
+        if row["id"] not in outcomes:
+            outcomes[row["id"]] = f"error: {row['test']} fails on the unchanged RTL ({clean[row['test']]})"
+
+    # Table of outcomes
+    problems = []
+    print("Deliberate test bugs, each applied to a copy of rtl/")
+    for row in chosen:
+        status = outcomes[row["id"]]
+        if status == "survived" and row["id"] in waivers:
+            status = "survived, waived"
+        print(f"{row['id']:>4}  {row['unit']:8}  {row['kind']:7}  {row.where:30}  {row['test']:20}  "
+              f"{status}")
+        print(f"      - {row['old'].strip()}\n      + {row['new'].strip()}")
+        if status == "survived":
+            problems.append(f"{row['id']} survived, it needs a new test or a proof of equivalence")
+        elif status in ("line gone", "no-build"):
+            if not args.update:
+                problems.append(f"{row['id']}: {status}, the row leaves the table (--update)")
+        elif status != "killed" and status != "survived, waived":
+            problems.append(f"{row['id']}: {status}")
+    if len(waivers) > MOST_WAIVED:
+        problems.append(f"{len(waivers)} survivors are waived, at most {MOST_WAIVED} may be")
+    for name in waivers:
+        if outcomes.get(name) == "killed":
+            print(f"{name} is killed now, so its waiver can go")
+
+    counts = {}
+    for status in outcomes.values():
+        counts[status.split(":")[0]] = counts.get(status.split(":")[0], 0) + 1
+    print(f"{counts.get('killed', 0)} of {len(chosen)} killed, "
+          + ", ".join(f"{count} {status}" for status, count in sorted(counts.items()) if status != "killed"))
+
+    # Outcomes kept in the build folder, and in the table on request
+    with open(build / "results.tsv", "w") as results:
+        for row in chosen:
+            results.write(f"{row['id']}\t{row['unit']}\t{row.where}\t{outcomes[row['id']]}\n")
+    if args.update:
+        kept = []
+        for row in rows:
+            status = outcomes.get(row["id"], row["status"])
+            if status in ("line gone", "no-build"):
+                print(f"row {row['id']} leaves the table: {status}")
+                continue
+            if not status.startswith("error"):
+                row["status"] = status
+            kept.append(row)
+        write_table(table_path, kept)
+
+    for problem in problems:
+        print(f"mutants: {problem}")
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

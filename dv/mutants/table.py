@@ -1,0 +1,60 @@
+"""Reads and writes the mutant table."""
+
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+HEADER = "# Deliberate test bugs: each row is a one-line RTL fault, applied only to a copy of rtl/"
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
+
+
+class Row(dict):
+    @property
+    def where(self):
+        return f"{self['file']}:{self['line']}"
+
+
+def read_table(path):
+    """Returns the rows of a table, or none if there is no table yet."""
+    if not path.exists():
+        return []
+    lines = path.read_text().split("\n")
+    if lines and lines[-1] == "":
+        lines.pop()
+    if len(lines) < 2 or lines[0] != HEADER or lines[1].split("\t") != COLUMNS:
+        raise ValueError(f"{path.name}: the first two lines must be the header and the column names")
+    rows = []
+    for number, line in enumerate(lines[2:], 3):
+        cells = line.split("\t")
+        if len(cells) != len(COLUMNS):
+            raise ValueError(f"{path.name}:{number}: expected {len(COLUMNS)} columns")
+        row = Row(zip(COLUMNS, cells))
+        if not row["id"].isdigit() or not row["line"].isdigit() or row["kind"] not in ("control", "data"):
+            raise ValueError(f"{path.name}:{number}: cannot read the row")
+        rows.append(row)
+    ids = [row["id"] for row in rows]
+    if len(set(ids)) != len(ids):
+        raise ValueError(f"{path.name}: an id is used twice")
+    return rows
+
+
+def write_table(path, rows):
+    lines = [HEADER, "\t".join(COLUMNS)]
+    lines += ["\t".join(str(row[column]) for column in COLUMNS) for row in rows]
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("\n".join(lines) + "\n")
+
+
+def read_list(path, reasons):
+    """Reads one name a line, with its reason when reasons are asked for."""
+    entries = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split("#", 1)[0].split(None, 1)
+        if not words:
+            continue
+        if reasons and len(words) < 2:
+            raise ValueError(f"{path.name}:{number}: {words[0]} has no reason")
+        if words[0] in entries:
+            raise ValueError(f"{path.name}:{number}: {words[0]} is listed twice")
+        entries[words[0]] = words[1].strip() if len(words) > 1 else ""
+    return entries
