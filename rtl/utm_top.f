@@ -35,6 +35,7 @@ utm_sched_rr.sv
 utm_sched_bucket.sv
 utm_sched_queues.sv
 utm_sched.sv
+utm_deq_fifo.sv
 utm_deq.sv
 utm_stat_counter.sv
 utm_regs_config.sv

@@ -1,0 +1,135 @@
+// AXI4-Stream master, request and release checks of dequeue
+module utm_deq_sva
+  import utm_pkg::*;
+#(
+    parameter int unsigned OutDepth = 4,
+    parameter int unsigned ReleaseDepth = 3,
+    localparam int unsigned OutLevelWidth = $clog2(OutDepth + 1),
+    localparam int unsigned ReleaseLevelWidth = $clog2(ReleaseDepth + 1)
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          req,
+    input logic                          pkt_valid,
+    input logic                          released,
+    input cell_t                         released_first,
+    input logic                          splice_valid,
+    input logic                          splice_ready,
+    input cell_t                         splice_first,
+    input cell_t                         splice_last,
+    input logic                          credit_valid,
+    input logic                          tvalid,
+    input logic                          tready,
+    input logic  [        DataWidth-1:0] tdata,
+    input logic  [        KeepWidth-1:0] tkeep,
+    input logic                          tlast,
+    input logic  [     OutUserWidth-1:0] tuser,
+    input logic                          waiting,
+    input logic                          start,
+    input logic  [                  1:0] unreleased,
+    input logic                          out_push,
+    input logic                          out_pop,
+    input logic                          out_valid,
+    input logic  [    OutLevelWidth-1:0] out_count,
+    input logic                          release_push,
+    input logic                          release_pop,
+    input logic                          release_valid,
+    input logic  [ReleaseLevelWidth-1:0] release_count
+);
+
+  // AXI4-Stream master
+  a_tvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+      {tdata, tkeep, tlast, tuser}
+  ));
+
+  a_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !(tready && tlast) |=> tvalid);
+
+  a_keep_full :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tlast |-> tkeep == '1);
+
+  a_keep_last :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && tlast |->
+      (tkeep != '0) && ((tkeep & (tkeep + 1'b1)) == '0));
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !tvalid);
+
+  // Output and release FIFOs
+  a_out_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> (out_count < OutLevelWidth'(OutDepth)) || out_pop);
+
+  a_out_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) out_pop |-> out_valid);
+
+  a_release_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) release_push |->
+      (release_count < ReleaseLevelWidth'(ReleaseDepth)) || release_pop);
+
+  a_release_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) release_pop |-> release_valid);
+
+  // Next-packet request
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) req && !pkt_valid |=> req);
+
+  a_packet_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_valid |-> req);
+
+  a_req_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_valid |=> !req);
+
+  a_one_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_valid && waiting |-> start);
+
+  a_two_unreleased :
+  assert property (@(posedge clk) disable iff (!rst_n) unreleased <= 2'd2);
+
+  // Release
+  a_splice_held :
+  assert property (@(posedge clk) disable iff (!rst_n) splice_valid && !splice_ready |=>
+      splice_valid && $stable(
+      {splice_first, splice_last}
+  ));
+
+  a_release_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (released == (splice_valid && splice_ready)) && (credit_valid == released) &&
+      (!released || (released_first == splice_first)));
+
+endmodule
+
+bind utm_deq utm_deq_sva #(
+    .OutDepth    (OutDepth),
+    .ReleaseDepth(ReleaseDepth)
+) u_deq_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .req           (next.req),
+    .pkt_valid     (pkt.valid),
+    .released      (pkt.released),
+    .released_first(pkt.released_first),
+    .splice_valid  (release_splice.valid),
+    .splice_ready  (release_splice.ready),
+    .splice_first  (release_splice.first),
+    .splice_last   (release_splice.last),
+    .credit_valid  (release_credit.valid),
+    .tvalid        (m_axis_tvalid),
+    .tready        (m_axis_tready),
+    .tdata         (m_axis_tdata),
+    .tkeep         (m_axis_tkeep),
+    .tlast         (m_axis_tlast),
+    .tuser         (m_axis_tuser),
+    .waiting       (waiting),
+    .start         (start),
+    .unreleased    (unreleased),
+    .out_push      (read_pending),
+    .out_pop       (drain),
+    .out_valid     (out_valid),
+    .out_count     (out_count),
+    .release_push  (release_push),
+    .release_pop   (release_done),
+    .release_valid (release_valid),
+    .release_count (unused_release_count)
+);

@@ -1,0 +1,147 @@
+// Protocol and deficit checks of the scheduler
+module utm_sched_sva
+  import utm_pkg::*;
+#(
+    localparam int unsigned DeficitWidth = QuantumWidth + 2
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                req,
+    input logic                                pop_valid,
+    input logic                                pop_ready,
+    input queue_t                              pop_queue,
+    input logic                                pop_done,
+    input logic                                pop_accepted,
+    input logic                                egr_pending,
+    input logic                                egr_apply,
+    input len_t                                head_length  [ NumQueues],
+    input class_t                              queue_class  [ NumQueues],
+    input class_sched_cfg_t                    class_sched  [NumClasses],
+    input logic             [QuantumWidth-1:0] queue_quantum[ NumQueues],
+    input logic             [   NumQueues-1:0] usable,
+    input logic             [  NumClasses-1:0] eligible,
+    input class_t                              chosen_class,
+    input logic                                chosen_strict,
+    input logic signed      [DeficitWidth-1:0] queue_deficit[ NumQueues],
+    input logic signed      [DeficitWidth-1:0] class_deficit[NumClasses]
+);
+
+  typedef logic signed [DeficitWidth-1:0] deficit_t;
+
+  logic started;
+  logic offered;
+  logic outstanding;
+  queue_t taken_queue;
+  len_t taken_length;
+  deficit_t queue_expected[NumQueues];
+  deficit_t class_expected[NumClasses];
+
+  // Handshake state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started     <= 1'b0;
+      offered     <= 1'b0;
+      outstanding <= 1'b0;
+    end else begin
+      started <= 1'b1;
+      offered <= pop_valid && !pop_ready;
+      if (pop_valid && pop_ready) outstanding <= 1'b1;
+      else if (pop_done) outstanding <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_valid && pop_ready) begin
+      taken_queue  <= pop_queue;
+      taken_length <= head_length[pop_queue];
+    end
+  end
+
+  // Deficits after this cycle, from the rules
+  always_ff @(posedge clk) begin
+    logic [NumClasses-1:0] queue_positive;
+    logic class_positive;
+    queue_positive = '0;
+    class_positive = 1'b0;
+    for (int q = 0; q < NumQueues; q++) begin
+      if (usable[q] && (queue_deficit[q] > 0)) queue_positive[queue_class[q]] = 1'b1;
+    end
+    for (int k = 0; k < NumClasses; k++) begin
+      if (eligible[k] && !class_sched[k].strict && (class_deficit[k] > 0)) class_positive = 1'b1;
+    end
+    for (int q = 0; q < NumQueues; q++) begin
+      queue_expected[q] <= queue_deficit[q] +
+          ((usable[q] && !queue_positive[queue_class[q]]) ? deficit_t'(queue_quantum[q]) : '0) -
+          ((pop_done && pop_accepted && (taken_queue == queue_t'(q))) ?
+           deficit_t'(taken_length) : '0);
+    end
+    for (int k = 0; k < NumClasses; k++) begin
+      class_expected[k] <= class_deficit[k] +
+          ((eligible[k] && !class_sched[k].strict && !class_positive) ?
+           deficit_t'(class_sched[k].quantum) : '0) -
+          ((pop_done && pop_accepted && !chosen_strict && (chosen_class == class_t'(k))) ?
+           deficit_t'(taken_length) : '0);
+    end
+  end
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_queue
+    a_queue_deficit :
+    assert property (@(posedge clk) disable iff (!rst_n) started |-> queue_deficit[q] == queue_expected[q]);
+  end
+
+  for (genvar k = 0; k < NumClasses; k++) begin : g_class
+    a_class_deficit :
+    assert property (@(posedge clk) disable iff (!rst_n) started |-> class_deficit[k] == class_expected[k]);
+  end
+
+  // Pop handshake
+  a_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid && !pop_ready |=> pop_valid && $stable(
+      pop_queue
+  ));
+
+  a_one_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding |-> !pop_valid);
+
+  a_done_after_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_done |-> outstanding);
+
+  a_pop_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> req);
+
+  // A new decision takes a non-empty queue with a positive deficit
+  a_pop_positive :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid && !offered |->
+      usable[pop_queue] && (queue_deficit[pop_queue] > 0));
+
+  // Configuration apply
+  a_apply_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) egr_apply |-> egr_pending && !pop_valid);
+
+  a_apply_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) egr_apply |=> !pop_valid);
+
+endmodule
+
+bind utm_sched utm_sched_sva u_sched_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .req          (next.req),
+    .pop_valid    (pop.valid),
+    .pop_ready    (pop.ready),
+    .pop_queue    (pop.queue),
+    .pop_done     (pop.done),
+    .pop_accepted (pop.accepted),
+    .egr_pending  (cfg.egr_pending),
+    .egr_apply    (cfg.egr_apply),
+    .head_length  (qstate.head_length),
+    .queue_class  (cls.queue_class),
+    .class_sched  (cfg.class_sched),
+    .queue_quantum(cfg.queue_quantum),
+    .usable       (usable),
+    .eligible     (eligible),
+    .chosen_class (chosen_class),
+    .chosen_strict(chosen_strict),
+    .queue_deficit(u_queues.deficit),
+    .class_deficit(class_deficit)
+);
