@@ -75,8 +75,8 @@ set summary [open $out/summary.txt w]
 puts $summary "design $top, clock period [get_property [get_clocks clk] period] ps"
 set macros [llength [get_cells -filter {is_macro == true} *]]
 puts $summary "cells [llength [get_cells *]], of them $macros macros"
-puts $summary "worst slack [format %.1f [worst_slack]] ps, total negative slack\
-  [format %.1f [total_negative_slack]] ps (ideal clocks, wires by fan-out, before repair)"
+puts $summary "worst slack [format %.1f [worst_slack -as_given]] ps, total negative slack\
+  [format %.1f [total_negative_slack -as_given]] ps (ideal clocks, wires by fan-out, before repair)"
 puts $summary ""
 puts $summary [format "%-14s %12s  %s" unit slack "endpoint <- start"]
 foreach unit [lsort [dict keys $units]] {

@@ -25,7 +25,8 @@ SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYNTH_OUT = $(BUILD)/synth
 
-# The FLOW-040 note gives the slack by the estimate of the layout, which decides
+# Both slacks must be met: the FLOW-040 estimate of the layout, and the timing
+# of the netlist itself, which was seen to fail where the estimate passed
 SYNTH_NOTE = \[FLOW-040\]
 define SYNTH
 @test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -38,4 +39,7 @@ gatesyn --run-record $(SYNTH_OUT)/run.json tools/synth.tcl $(TOP) $(RTL) $(SDC) 
 @cat $(SYNTH_OUT)/summary.txt
 @grep -q '$(SYNTH_NOTE).* is met' $(SYNTH_OUT)/synth.log \
   || { echo "synth: the clock is missed, see $(SYNTH_OUT)/estimate.txt"; exit 1; }
+@awk '/^worst slack / { found = 1; if ($$3 + 0 < 0) missed = 1 } \
+  END { exit !(found && !missed) }' $(SYNTH_OUT)/summary.txt \
+  || { echo "synth: the clock is missed by the netlist's own timing, see $(SYNTH_OUT)/paths.txt"; exit 1; }
 endef
