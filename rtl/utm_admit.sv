@@ -84,6 +84,7 @@ module utm_admit
   logic ready;
   logic applied_recently;
   queue_t walk_queue;
+  logic [NumQueues-1:0] walk_select;
 
   // Active configuration
   class_t queue_class[NumQueues];
@@ -115,6 +116,10 @@ module utm_admit
   count_t total;
   count_t pending_total;
   count_t writing;
+
+  // Positive parts of E's terms, registered beside the counters
+  count_t excess_positive[NumClasses];
+  count_t flight_positive[NumClasses];
 
   // Registered sums
   sum_t free_base;
@@ -187,10 +192,20 @@ module utm_admit
   count_t walk_cells;
   logic   rebase;
 
-  assign walk_old = queue_class[walk_queue];
-  assign walk_new = cfg.shadow_map[walk_queue];
+  // The walk reads through a one-hot copy of its index, which keeps the decode
+  // out of the counter sums behind it.
+  always_comb begin
+    walk_old   = '0;
+    walk_new   = '0;
+    walk_cells = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      walk_old   = walk_old | (walk_select[q] ? queue_class[q] : '0);
+      walk_new   = walk_new | (walk_select[q] ? cfg.shadow_map[q] : '0);
+      walk_cells = walk_cells | (walk_select[q] ? qstate.cell_count[q] : '0);
+    end
+  end
+
   assign walk_move = (state == Walk) && walk_old != walk_new;
-  assign walk_cells = qstate.cell_count[walk_queue];
   assign rebase = (state == Drain) && writing == '0;
 
   // Counter updates
@@ -279,6 +294,8 @@ module utm_admit
         over_headroom[k] <= -headroom_t'(initial_pool[k].reserve) -
             headroom_t'(initial_pool[k].headroom);
         flight_excess[k] <= -excess_t'(initial_pool[k].reserve);
+        excess_positive[k] <= '0;
+        flight_positive[k] <= '0;
       end
       total <= '0;
       pending_total <= '0;
@@ -289,6 +306,10 @@ module utm_admit
       excess <= excess_next;
       over_headroom <= over_headroom_next;
       flight_excess <= flight_excess_next;
+      for (int k = 0; k < NumClasses; k++) begin
+        excess_positive[k] <= count_t'(positive_part(sum_t'(excess_next[k])));
+        flight_positive[k] <= count_t'(positive_part(sum_t'(flight_excess_next[k])));
+      end
       pending <= pending_next;
       if (hold_credits) begin
         total <= count_t'(sum_t'(total) + (charge ? sum_t'(arrival_cells) : '0) -
@@ -336,8 +357,7 @@ module utm_admit
       prefix = '0;
       for (int k = 0; k < c; k++) begin
         if (!lossless[k]) begin
-          prefix = prefix + positive_part(sum_t'(excess[k])) -
-              positive_part(sum_t'(flight_excess[k]));
+          prefix = prefix + sum_t'(excess_positive[k]) - sum_t'(flight_positive[k]);
         end
       end
       evictable_next[c] = prefix;
@@ -373,83 +393,96 @@ module utm_admit
   end
 
   // Decision
-  logic fold_applies;
-  sum_t fold_gain;
-  sum_t fold_loss;
   sum_t cells;
-  sum_t arrival_excess;
-  sum_t space;
-  sum_t reach;
-  logic from_reserve;
-  logic all_reserve;
-  logic fits_free;
-  logic fits_reach;
-  logic lossless_fit;
   logic total_fit;
-  logic threshold_fit;
   logic decide_admit;
   logic decide_run;
-  logic mode_lossless;
-  logic mode_pushout;
+  logic decide_lossless_drop;
+  count_t shortfall;
+  sum_t run_slack;
 
   logic [NumClasses-1:0] arrival_lower;
 
   assign arrival_lower = lower_classes(arrival_class, lossless);
-  assign fold_applies = fold_valid && arrival_lower[fold_class];
-  assign fold_gain = fold_applies ? fold_before : '0;
-  assign fold_loss = fold_applies ? fold_after : '0;
   assign cells = sum_t'(arrival_cells);
-  assign arrival_excess = sum_t'(excess[arrival_class]);
-  assign space = free_space;
-  assign reach = evictable[arrival_class];
-  assign mode_lossless = pool[arrival_class].lossless;
-  assign mode_pushout = pool[arrival_class].pushout && !mode_lossless;
-
-  // s = n - r is n above the reserve, else what the reserve leaves over, never below zero.
-  // Each test is one sum of its own operands, so it costs one carry chain.
-  assign from_reserve = arrival_excess < 0;
-  assign all_reserve = from_reserve && cells + arrival_excess <= 0;
-  assign fits_free = from_reserve ? (space >= 0 && cells + arrival_excess - space <= 0) :
-      cells - space <= 0;
-  assign fits_reach = from_reserve ?
-      (space + reach + fold_gain - fold_loss >= 0 &&
-       cells + arrival_excess - space - reach - fold_gain + fold_loss <= 0) :
-      cells - space - reach - fold_gain + fold_loss <= 0;
-
-  assign lossless_fit = sum_t'(over_headroom[arrival_class]) + cells <= 0;
   assign total_fit = sum_t'(total) + cells - sum_t'(NumCells) <= 0;
-  assign threshold_fit = arrival_excess + cells - dynamic_limit(
-      space, pool[arrival_class].alpha
-  ) <= 0;
+
+  // We decide for every class at once and pick the arrival's class last, so the
+  // class select sits behind the sums rather than in front of them.
+  logic [NumClasses-1:0] class_admit;
+  logic [NumClasses-1:0] class_run;
+  logic [NumClasses-1:0] class_lossless_drop;
+  count_t class_shortfall[NumClasses];
+  sum_t class_run_slack[NumClasses];
 
   always_comb begin
-    decide_run = 1'b0;
-    if (mode_lossless) begin
-      decide_admit = lossless_fit && total_fit;
-    end else if (mode_pushout) begin
-      decide_admit = fits_free && total_fit;
-      decide_run   = !fits_free && fits_reach;
-    end else begin
-      decide_admit = (all_reserve || (fits_free && threshold_fit)) && total_fit;
+    for (int c = 0; c < NumClasses; c++) begin
+      logic [NumClasses-1:0] lower;
+      logic fold_applies;
+      sum_t fold_gain;
+      sum_t fold_loss;
+      sum_t class_excess;
+      sum_t space;
+      sum_t reach;
+      logic from_reserve;
+      logic all_reserve;
+      logic fits_free;
+      logic fits_reach;
+      logic lossless_fit;
+      logic threshold_fit;
+
+      lower = lower_classes(class_t'(c), lossless);
+      fold_applies = fold_valid && lower[fold_class];
+      fold_gain = fold_applies ? fold_before : '0;
+      fold_loss = fold_applies ? fold_after : '0;
+      class_excess = sum_t'(excess[c]);
+      space = free_space;
+      reach = evictable[c];
+
+      // s = n - r is n above the reserve, else what the reserve leaves over, never below zero.
+      // Each test is one sum of its own operands, so it costs one carry chain.
+      from_reserve = class_excess < 0;
+      all_reserve = from_reserve && cells + class_excess <= 0;
+      fits_free = from_reserve ? (space >= 0 && cells + class_excess - space <= 0) :
+          cells - space <= 0;
+      fits_reach = from_reserve ?
+          (space + reach + fold_gain - fold_loss >= 0 &&
+           cells + class_excess - space - reach - fold_gain + fold_loss <= 0) :
+          cells - space - reach - fold_gain + fold_loss <= 0;
+
+      lossless_fit = sum_t'(over_headroom[c]) + cells <= 0;
+      threshold_fit = class_excess + cells - dynamic_limit(space, pool[c].alpha) <= 0;
+
+      class_run[c] = 1'b0;
+      if (pool[c].lossless) begin
+        class_admit[c] = lossless_fit && total_fit;
+      end else if (pool[c].pushout) begin
+        class_admit[c] = fits_free && total_fit;
+        class_run[c]   = !fits_free && fits_reach;
+      end else begin
+        class_admit[c] = (all_reserve || (fits_free && threshold_fit)) && total_fit;
+      end
+      class_lossless_drop[c] = pool[c].lossless && !lossless_fit;
+
+      // Shortfall s - F and pop slack F + E - s of a run
+      if (!from_reserve) begin
+        class_shortfall[c] = count_t'(cells - space);
+        class_run_slack[c] = space + reach + fold_gain - fold_loss - cells;
+      end else if (all_reserve) begin
+        class_shortfall[c] = count_t'(-space);
+        class_run_slack[c] = space + reach + fold_gain - fold_loss;
+      end else begin
+        class_shortfall[c] = count_t'(cells + class_excess - space);
+        class_run_slack[c] = space + reach + fold_gain - fold_loss - cells - class_excess;
+      end
     end
   end
 
-  // Shortfall s - F and pop slack F + E - s of a run
-  count_t shortfall;
-  sum_t   run_slack;
-
-  always_comb begin
-    if (!from_reserve) begin
-      shortfall = count_t'(cells - space);
-      run_slack = space + reach + fold_gain - fold_loss - cells;
-    end else if (all_reserve) begin
-      shortfall = count_t'(-space);
-      run_slack = space + reach + fold_gain - fold_loss;
-    end else begin
-      shortfall = count_t'(cells + arrival_excess - space);
-      run_slack = space + reach + fold_gain - fold_loss - cells - arrival_excess;
-    end
-  end
+  assign decide_admit = class_admit[arrival_class];
+  assign decide_run = class_run[arrival_class];
+  assign decide_lossless_drop = class_lossless_drop[arrival_class];
+  assign shortfall = class_shortfall[arrival_class];
+  assign run_slack = class_run_slack[arrival_class];
 
   // Control
   state_e state_next;
@@ -480,6 +513,7 @@ module utm_admit
       ready <= 1'b0;
       applied_recently <= 1'b0;
       walk_queue <= '0;
+      walk_select <= NumQueues'(1);
       arrival_queue <= '0;
       arrival_user_class <= '0;
       arrival_class <= '0;
@@ -512,7 +546,7 @@ module utm_admit
       start_q <= state == Decide && decide_run;
       if (state == Decide) begin
         admit_q <= decide_admit;
-        lossless_drop_q <= mode_lossless && !lossless_fit;
+        lossless_drop_q <= decide_lossless_drop;
         deficit_q <= shortfall;
         slack <= run_slack;
       end else if (state == Run && qstate.pop_done && arrival_lower[pop_class]) begin
@@ -523,10 +557,16 @@ module utm_admit
         pool <= cfg.shadow_pool;
       end
       if (state == Walk) begin
-        queue_class[walk_queue] <= walk_new;
-        walk_queue <= walk_queue + 1'b1;
+        for (int q = 0; q < NumQueues; q++) begin
+          if (walk_select[q]) begin
+            queue_class[q] <= walk_new;
+          end
+        end
+        walk_queue  <= walk_queue + 1'b1;
+        walk_select <= {walk_select[NumQueues-2:0], 1'b0};
       end else begin
-        walk_queue <= '0;
+        walk_queue  <= '0;
+        walk_select <= NumQueues'(1);
       end
     end
   end

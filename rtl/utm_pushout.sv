@@ -80,24 +80,31 @@ module utm_pushout
 
   // Class view after this cycle's victim
   excess_t excess_now[NumClasses];
-  queue_t pointer_now[NumClasses];
   logic [NumQueues-1:0] class_queues[NumClasses];
   logic [NumClasses-1:0] positive;
   queue_t class_next[NumClasses];
+  queue_t stored_next[NumClasses];
+  queue_t victim_next;
 
+  // The search from the victim's queue runs once, for its class alone, and the
+  // credit picks between it and the stored pointer's search at the end.
   always_comb begin
     for (int k = 0; k < NumClasses; k++) begin
-      excess_now[k]  = po.excess[k];
-      pointer_now[k] = last_queue[k];
-      if (credited && victim_class == class_t'(k)) begin
-        excess_now[k]  = excess_after;
-        pointer_now[k] = victim_queue;
-      end
       for (int q = 0; q < NumQueues; q++) begin
         class_queues[k][q] = qstate.nonempty[q] && cls.queue_class[q] == class_t'(k);
       end
-      positive[k]   = po.victim_classes[k] && (|class_queues[k]) && excess_now[k] > 0;
-      class_next[k] = next_queue(class_queues[k], pointer_now[k]);
+      stored_next[k] = next_queue(class_queues[k], last_queue[k]);
+    end
+    victim_next = next_queue(class_queues[victim_class], victim_queue);
+
+    for (int k = 0; k < NumClasses; k++) begin
+      excess_now[k] = po.excess[k];
+      class_next[k] = stored_next[k];
+      if (credited && victim_class == class_t'(k)) begin
+        excess_now[k] = excess_after;
+        class_next[k] = victim_next;
+      end
+      positive[k] = po.victim_classes[k] && (|class_queues[k]) && excess_now[k] > 0;
     end
   end
 

@@ -161,23 +161,29 @@ module utm_sched
   end
 
   // Class deficits
+  logic signed [DeficitWidth-1:0] class_deficit_next[NumClasses];
+
   always_comb begin
-    for (int k = 0; k < NumClasses; k++) begin
-      class_positive[k] = !class_deficit[k][DeficitWidth-1] && (class_deficit[k] != '0);
-    end
     shared = eligible & ~strict;
     class_credit = (|(shared & class_positive)) ? '0 : shared;
+    for (int k = 0; k < NumClasses; k++) begin
+      class_deficit_next[k] = class_deficit[k] +
+          (class_credit[k] ? DeficitWidth'(cfg.class_sched[k].quantum) : '0) -
+          ((accepted && !chosen_strict && (chosen_class == class_t'(k))) ?
+           DeficitWidth'(chosen_length) : '0);
+    end
   end
 
+  // The sign and zero test of a deficit is registered beside it, so the credit
+  // decision starts from a flop rather than behind a wide zero detect.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      class_deficit <= '{default: '0};
+      class_deficit  <= '{default: '0};
+      class_positive <= '0;
     end else begin
+      class_deficit <= class_deficit_next;
       for (int k = 0; k < NumClasses; k++) begin
-        class_deficit[k] <= class_deficit[k] +
-            (class_credit[k] ? DeficitWidth'(cfg.class_sched[k].quantum) : '0) -
-            ((accepted && !chosen_strict && (chosen_class == class_t'(k))) ?
-             DeficitWidth'(chosen_length) : '0);
+        class_positive[k] <= class_deficit_next[k] > 0;
       end
     end
   end
