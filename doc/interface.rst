@@ -87,9 +87,11 @@ Clock and reset
 ---------------
 
 The block has one clock domain, and ``rst_n`` resets all of it, so there is no
-partial reset. While ``rst_n`` is low, ``s_axis_tready``, ``m_axis_tvalid``,
-``pready``, ``pslverr``, ``pause_tx`` and ``irq`` are low, and no port accepts a
-transfer. Every queue, counter, register and pending operation is cleared, and
+partial reset. In every cycle in which ``rst_n`` is low, ``s_axis_tready``,
+``m_axis_tvalid``, ``pready`` and ``pslverr`` are low, so no port accepts or
+offers a transfer, not even in the first cycle of a reset. ``pause_tx`` and
+``irq`` are registered and are low from the cycle after the first clock edge
+with ``rst_n`` low. Every queue, counter, register and pending operation is cleared, and
 every register field returns to the reset value in the register table.
 Packets in the buffer are lost without being counted. A packet that was
 partly received when reset was asserted is forgotten, and the source must
@@ -138,7 +140,11 @@ that starts a new packet.
 
 The class of an admitted packet is the class that the active map gives its
 queue, never the TUSER class. When the two differ the packet is handled under
-the mapped class and the class-mismatch counter counts one.
+the mapped class and the class-mismatch counter counts one. Every packet that
+reaches admission is compared, whether it is admitted or refused, and a packet
+dropped for its declared length never reaches admission. A packet refused by
+admission is swallowed without any length check, so it never counts as a
+length error.
 
 Egress
 ------
@@ -325,7 +331,9 @@ length ``L`` not in an early class, the port bucket is at most ``B - L - OVERHEA
 for a burst ``B``, so an early class is allowed again within ``L - B`` byte times,
 before that packet has left. With a port burst of zero an audio packet that
 reaches an empty audio queue leaves within the serialization of one longest
-packet at the port rate plus 100 cycles.
+packet at the port rate plus 100 cycles. The latency runs from the cycle its
+last beat is accepted at the ingress to the cycle its first beat is presented
+at the egress.
 
 Timing at the ports
 -------------------

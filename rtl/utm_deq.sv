@@ -246,8 +246,9 @@ module utm_deq
       .count    (out_count)
   );
 
-  assign drain = out_valid && m_axis_tready;
-  assign m_axis_tvalid = out_valid;
+  // Gated by the reset so that no beat leaves in the first cycle of a reset
+  assign m_axis_tvalid = out_valid && rst_n;
+  assign drain = m_axis_tvalid && m_axis_tready;
   assign m_axis_tdata = out_beat.data;
   assign m_axis_tkeep = out_beat.keep;
   assign m_axis_tlast = out_beat.last;

@@ -395,8 +395,9 @@ module utm_regs
   end
 
   assign prdata  = rdata;
-  assign pready  = state == AccessDone;
-  assign pslverr = state == AccessDone && error_response;
+  // Gated by the reset so that no access ends in the first cycle of a reset
+  assign pready  = state == AccessDone && rst_n;
+  assign pslverr = pready && error_response;
 
   // PPROT carries nothing for this block
   logic unused_pprot;
