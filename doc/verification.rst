@@ -1,0 +1,243 @@
+Top-level verification
+======================
+
+The top-level testbench drives utm_top through its ports only. Bus-functional
+models stand for the switch ingress, the MAC with its pause vector and an APB
+host. One transaction-level reference model, written from the Interface
+specification, decides every admission, eviction, queue order and counter, and
+a scoreboard compares what leaves the block and what the registers read with it.
+Every test runs on fixed seeds, on the simulator and on Verilator, and ends with
+``TEST PASSED`` or ``TEST FAILED``. A cycle watchdog ends a test that hangs.
+
+Testbench
+---------
+
+The files sit in ``dv/tb``. ``tb_top`` instantiates the block, the clock and the
+reset, picks the test named by ``+UTM_TEST=name`` and checks that every output
+is low from the second cycle of a reset and known outside it.
+
+.. table:: Bus-functional models
+
+   ==============  =============================================================
+   Model           Behaviour
+   ==============  =============================================================
+   Ingress         AXI4-Stream master. TUSER on the first beat and random TUSER
+                   and TKEEP where they must be ignored. Random valid gaps, a
+                   delay before chosen packets, each kind of length error on
+                   request. It can hold the first beat of a packet through reset
+                   so that it is taken in the first cycle after.
+   XOFF source     Part of the ingress model. It stops starting packets of a
+                   class a fixed delay after ``pause_tx`` of that class rises
+                   (900 cycles, 2 us at 450 MHz) and resumes the same delay
+                   after it falls. Other classes go on.
+   MAC             AXI4-Stream slave. It paces TREADY at the port rate through a
+                   wire model with a 32-byte buffer and 20 bytes of gap per
+                   frame, takes a frame's first beat as soon as the previous
+                   frame's data has gone, and adds random TREADY. It checks that
+                   a beat is held until accepted and that TVALID never falls
+                   inside a packet.
+   Pause           Drives ``pause_rx`` to fixed values or random toggles and
+                   records both pause vectors for the scheduler checks.
+   APB host        Transfers with random idle cycles, a check that PREADY comes
+                   within three cycles, and PSLVERR checked on every access.
+   ==============  =============================================================
+
+Every packet carries its identity and queue in its first eight bytes, so the
+scoreboard names each packet that leaves and then checks all its bytes, its
+length, its TKEEP, its queue and class, and its place in its queue.
+
+Reference model
+---------------
+
+The model keeps, per class, the occupancy and the in-flight cells, and per
+queue the list of admitted packets, exactly as the specification defines them.
+Admission is decided in arrival order with the pool rules, the dynamic
+threshold and pushout with its victim order. A length error gives back the
+charge before the next decision, and a COMMIT moves the cells of remapped
+queues at the walk.
+
+The specification fixes some events only within a window. A link comes after
+the last beat, a release comes between the choice and two cycles after the
+last beat, and a decision starts after the first beat, before the 17th later
+beat. For each decision the model enumerates which of these uncertain events
+came before it, together with the pops that may land inside a pushout run
+under the pop slack rule, and gets the outcome of each scenario. When all
+scenarios agree, the outcome is checked exactly. When they differ, the model
+keeps one branch per outcome and asks for a read of the DROP or PUSH counter of
+the queues concerned. Every later packet that leaves, every read and the final
+drain remove the branches that disagree. An event that every scenario of an
+outcome placed before the decision is placed before every later decision of
+that branch. A test fails when no branch is left, or when more than 64 are open
+at once, because the model can no longer check the design. Each test reports
+how many decisions had several possible outcomes.
+
+Decisions wait until the egress shows which packets may have been chosen before
+them, because a chosen packet may be released at once. With the egress quiet
+(``pause_rx`` high or nothing to send) every decision is exact. Releases only
+cross decisions in the random-traffic tests and at slow port rates.
+
+Checks
+------
+
+.. table:: What the scoreboard checks
+
+   ============================  ================================================
+   Check                         How
+   ============================  ================================================
+   Data path                     Every byte, beat count, TKEEP, TUSER queue and
+                                 class of every packet that leaves.
+   Order, loss, duplication      Per-queue order, no packet twice, no packet
+                                 after a reset that lost it, every admitted
+                                 packet out after a drain.
+   Admission and pushout         Every drop, admission and victim list against
+                                 the model, through the counters.
+   Counters and occupancies      ENQ, DROP, PUSH (40 bits, low then high word),
+                                 CLASS_OCCUPANCY, TOTAL_OCCUPANCY, LENGTH_ERRORS
+                                 and CLASS_MISMATCH at quiet points and at the
+                                 end. DROP and PUSH also at random points during
+                                 traffic. High-water marks lie between the
+                                 occupancy and the model's peak.
+   Errors and interrupt          ERROR bits and ``irq`` against IRQ_ENABLE,
+                                 write one to clear.
+   XOFF                          At quiet points ``pause_tx`` is high at or above
+                                 XOFF, low at or below XON, and low for classes
+                                 that are not lossless.
+   Scheduler                     No packet chosen while its ``pause_rx`` bit was
+                                 high over its whole choice window. No class
+                                 chosen while a higher strict class held a linked
+                                 packet and was not paused (skipped while any
+                                 shaper is on). DWRR shares and shaper rates are
+                                 measured in their own tests.
+   Protocol                      TVALID held with stable beat, no gap inside a
+                                 packet, PREADY within three cycles, outputs low
+                                 in reset.
+   ============================  ================================================
+
+Tests
+-----
+
+The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
+``make test``.
+
+.. table:: Tests and what they cover
+
+   =======================  ==========================================================  ===============================
+   Test                     Feature or corner case                                      Cover points or pass figure
+   =======================  ==========================================================  ===============================
+   smoke                    Twelve packets on one queue                                 every packet out and checked
+   random_backpressure      1,500 random packets on all queues, random TREADY and       decisions with several outcomes,
+                            valid gaps, buffer overloaded, TUSER class mismatches       mid-traffic reads
+   length_errors            Declared length under 64 and over 9,216, TLAST early and    LENGTH_ERRORS, ERROR bit, irq
+                            late, wrong last TKEEP, among good packets of one queue
+   full_buffer              Fill past every pool with the egress paused, drain, fill    threshold, no-room and lossless
+                            again to at least every reserve                             drops, pushout
+   one_packet_queues        Every queue with one packet, and a link meeting the pop     link and pop pending at a
+                            of the only packet of a queue (150 times)                   decision
+   packet_sizes             64 to 96, 120 to 136 and 9,184 to 9,216 bytes, 1,500,      every last-beat fill
+                            1,518
+   reset_traffic            Reset in mid-traffic three times, then an ingress beat,     ID read in the first cycle,
+                            an APB read and TREADY in the first cycle after             beat taken in that cycle
+   random_init              Random start state of every flop and RAM, short reset       reset values, traffic after
+   map_rewrite              Two map COMMITs under traffic, one with packets waiting     occupancy per class after the
+                                                                                        walk
+   pushout                  Video evicting lower classes                                several victims, no-room drop
+   pushout_tail_arriving    A lower packet still being linked when a video arrival      decision with a link pending
+                            needs room, swept over 24 gaps
+   pushout_too_large        Arrivals larger than all evictable packets together         no-room drop with nothing
+                                                                                        evicted
+   pop_at_pushout           A one-packet lower queue popped around the pushout          decision with a pop pending
+                            decision that needs it, swept over 25 cycles
+   overclaim                Headroom lowered under the audio occupancy, a full queue    lossless drop, counters exact
+                            remapped into the lossless class
+   audio_pause_full         Link-partner pause on audio while its pool fills, source    XOFF seen, no audio drop
+                            honouring XOFF
+   audio_no_drop_<rate>     Audio bursts at 100 Mb/s, 2.5 Gb/s and 10 Gb/s with video   no audio drop, XOFF seen
+                            filling the rest of the buffer, XOFF delay 900 cycles
+   audio_latency_<rate>     Audio into an empty queue behind jumbo packets, port        latency under serialization of
+                            shaper at the port rate, burst 0                            9,216 bytes plus 100 cycles
+   video_storm              300 64-byte video packets back to back, each evicting one   four cycles per arrival
+                            64-byte packet
+   utilization_10g          Mixed sizes at 10 Gb/s, quantum 1,500 under the longest     0.99 of the wire
+                            packet
+   dwrr_shares              Four classes with quanta 1:2:3:4 over 10,000 packets,       class shares within 2 %, queue
+                            two queues of quanta 1:3 in one class                       within one packet and quantum
+   shaper_jumbo             100 Mb/s class shaper against jumbo packets, quantum        bytes within the rate plus
+                            1,500                                                       burst and two packets
+   registers                Reset values, PSLVERR cases, byte strobes, reserved bits,   COMMIT_REFUSED
+                            a refused COMMIT
+   =======================  ==========================================================  ===============================
+
+Port rates are the real rates in bytes per cycle at 450 MHz (1,820, 45,511 and
+182,044 with 16 fraction bits). Only the number of packets is scaled.
+
+.. table:: Design review findings and the tests that cover them
+
+   =======  =================================================================
+   Finding  Test
+   =======  =================================================================
+   1        pop_at_pushout
+   2        pushout_tail_arriving, one_packet_queues
+   3        map_rewrite (links and pops run during both walks)
+   4        audio_latency_100m, audio_latency_2g5, audio_latency_10g
+   5        not covered: no storm test checks the share of a backlogged class
+   6        registers (refused COMMIT), overclaim (the other two cases)
+   7        not covered as a directed case, random_backpressure only
+   8        utilization_10g, shaper_jumbo
+   9        audio_latency_100m at random phases, not one cycle after a decision
+   10       not a simulation matter
+   11       map_rewrite, without a pending pushout
+   12       not covered
+   =======  =================================================================
+
+Results
+-------
+
+Every top-level test was run on both simulators by the test runner that
+``make test`` calls, and the figures below come from that run. Verilator counts
+one cycle more on some figures because its clock starts at the other edge. The
+design was still changing while they were taken.
+
+.. table:: Measured figures
+
+   ===================  ===============================  ==============================
+   Test                 Figure                           Target
+   ===================  ===============================  ==============================
+   audio_latency_100m   worst 268,055 cycles             331,957 cycles
+   audio_latency_2g5    worst 9,425 cycles               13,371 cycles
+   audio_latency_10g    worst 2,878 cycles               3,417 cycles
+   audio_no_drop_100m   no drop, peak 639 of 832 cells   no drop
+   audio_no_drop_2g5    no drop, peak 638 of 832 cells   no drop
+   audio_no_drop_10g    no drop, peak 624 of 832 cells   no drop
+   video_storm          4.96 cycles per arrival          4 cycles
+   utilization_10g      1.000                            0.99
+   dwrr_shares          largest class error 0.03 %       2 %
+   ===================  ===============================  ==============================
+
+``video_storm`` and ``pop_at_pushout`` fail on the design and stand in
+``dv/known_issues.list``. Every other top-level test passes on both simulators.
+
+Limits
+------
+
+* At 2.5 Gb/s and 10 Gb/s the no-drop tests hold classes 0 to 6 with
+  ``pause_rx`` during the audio bursts. With video pushout running against
+  releases at those rates, the model opened more branches than it can follow.
+  At 100 Mb/s the lower classes run.
+* The scheduler checks are bounded, not exact. The choice of the next queue is
+  not predicted, only the rules above and the measured shares.
+* High-water marks are checked as bounds, not exact values.
+* CLASS_MISMATCH and LENGTH_ERRORS are checked as ranges where the
+  specification leaves the count open (see below).
+* Formal, coverage and mutation runs are not part of this plan.
+
+Open questions on the specification
+-----------------------------------
+
+* It is not stated whether CLASS_MISMATCH counts arrivals that are dropped,
+  including those with a declared length error. The model accepts both.
+* It is not stated whether a packet refused by admission that also has a wrong
+  TLAST or TKEEP counts as a length error. The model accepts both.
+* "While rst_n is low ... are low" could include the first cycle of a
+  synchronous reset. The testbench checks outputs from the second cycle.
+* The latency target says "leaves". The tests measure from the last ingress
+  beat to the first egress beat presented.

@@ -1,0 +1,1682 @@
+// Transactions, reference model and scoreboard of the top-level testbench
+package utm_tb_pkg;
+  import utm_pkg::*;
+
+  // Register map
+  localparam int RegId = 'h000;
+  localparam int RegStatus = 'h004;
+  localparam int RegCommit = 'h008;
+  localparam int RegError = 'h00C;
+  localparam int RegIrqEnable = 'h010;
+  localparam int RegHwmClear = 'h014;
+  localparam int RegPortCtrl = 'h018;
+  localparam int RegPortRate = 'h01C;
+  localparam int RegPortBurst = 'h020;
+  localparam int RegPause = 'h024;
+  localparam int RegTotalOccupancy = 'h028;
+  localparam int RegLengthErrors = 'h02C;
+  localparam int RegClassMismatch = 'h030;
+  localparam int RegClassBase = 'h100;
+  localparam int RegClassStride = 'h20;
+  localparam int RegClassMode = 'h00;
+  localparam int RegClassReserve = 'h04;
+  localparam int RegClassHeadroom = 'h08;
+  localparam int RegClassXoff = 'h0C;
+  localparam int RegClassQuantum = 'h10;
+  localparam int RegClassRate = 'h14;
+  localparam int RegClassBurst = 'h18;
+  localparam int RegClassOccupancy = 'h1C;
+  localparam int RegQueueBase = 'h200;
+  localparam int RegCounterBase = 'h400;
+  localparam int RegCounterStride = 'h20;
+  localparam int IdValue = 'h55544D01;
+
+  localparam int ErrorLosslessDrop = 0;
+  localparam int ErrorCommitRefused = 1;
+  localparam int ErrorLength = 2;
+
+  // Model limits
+  localparam int DecideMax = 64;
+  localparam int LinkMax = 40;
+  localparam int IdleMargin = 32;
+  localparam int RunCycles = 160;
+  localparam int MaxBranches = 64;
+  localparam int MaxUncertain = 10;
+  localparam int HistoryDepth = 65536;
+  localparam longint Never = 64'h3FFF_FFFF_FFFF_FFFF;
+  localparam int SignatureBytes = 8;
+  localparam byte unsigned SignatureMark = 8'hA5;
+
+  // Testbench time, advanced by the top at every rising edge
+  longint cycle;
+  bit debug;
+
+  // Failures
+  int unsigned error_count;
+  int unsigned error_limit = 20;
+
+  function automatic void fail(string message);
+    error_count++;
+    $display("ERROR [%0d] %s", cycle, message);
+  endfunction
+
+  function automatic void note(string message);
+    $display("NOTE  [%0d] %s", cycle, message);
+  endfunction
+
+  function automatic longint max2(longint a, longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic longint min2(longint a, longint b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic int cells_of_length(int length);
+    return (length + CellBytes - 1) / CellBytes;
+  endfunction
+
+  function automatic int beats_of_length(int length);
+    return (length + BeatBytes - 1) / BeatBytes;
+  endfunction
+
+  function automatic logic [15:0] keep_of_length(int length);
+    int valid = length % BeatBytes;
+    if (valid == 0) return 16'hFFFF;
+    return 16'((32'd1 << valid) - 1);
+  endfunction
+
+  // Deterministic generator shared by both simulators
+  class utm_random;
+    local longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+      if (state == 0) state = 1;
+      void'(next());
+    endfunction
+
+    function int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state[63:32];
+    endfunction
+
+    function int range(int low, int high);
+      int unsigned span;
+      if (high <= low) return low;
+      span = unsigned'(high - low) + 1;
+      return low + int'(next() % span);
+    endfunction
+
+    function bit chance(int percent);
+      return range(0, 99) < percent;
+    endfunction
+  endclass
+
+  typedef enum int {
+    LenOk,
+    LenShort,
+    LenLong,
+    LenLastEarly,
+    LenLastLate,
+    LenBadKeep
+  } length_error_e;
+
+  // One ingress packet and what the ports showed of it
+  class utm_packet;
+    int id;
+    int queue;
+    int tuser_class;
+    int length;
+    length_error_e error;
+    int beats;
+    byte unsigned data[];
+    logic [15:0] last_keep;
+    int epoch;
+    int gap_before;
+
+    // Ingress
+    bit started;
+    bit finished;
+    bit aborted;
+    longint t_first;
+    longint t_last;
+    longint first_beat;
+
+    // Model
+    bit decided;
+    bit checked;
+    int outcomes;
+    bit admitted;
+    int victim_count;
+    longint decide_low;
+    longint decide_high;
+
+    // Egress
+    bit seen;
+    bit done;
+    longint choose_low;
+    longint t_present;
+    longint t_out_last;
+    int out_class;
+
+    function new(int id, int queue, int tuser_class, int length, length_error_e error,
+                 utm_random rng);
+      int declared_beats;
+      this.id = id;
+      this.queue = queue;
+      this.tuser_class = tuser_class;
+      this.length = length;
+      this.error = error;
+      declared_beats = beats_of_length(length);
+      case (error)
+        LenLastEarly: beats = rng.range(1, declared_beats - 1);
+        LenLastLate: beats = declared_beats + rng.range(1, 3);
+        default: beats = declared_beats;
+      endcase
+      if (beats < 1) beats = 1;
+      data = new[beats * BeatBytes];
+      foreach (data[i]) data[i] = 8'(rng.next());
+
+      // Signature so that the scoreboard can name every egress packet
+      data[0] = 8'(id);
+      data[1] = 8'(id >> 8);
+      data[2] = 8'(id >> 16);
+      data[3] = 8'(id >> 24);
+      data[4] = SignatureMark;
+      data[5] = 8'(queue);
+      data[6] = 8'(length);
+      data[7] = 8'(length >> 8);
+      last_keep = (error == LenLastEarly || error == LenLastLate) ? 16'hFFFF :
+          keep_of_length(length);
+      if (error == LenBadKeep) begin
+        logic [15:0] wrong;
+        do wrong = 16'(rng.next()); while (wrong == last_keep);
+        last_keep = wrong;
+      end
+      t_first = -1;
+      t_last = -1;
+      t_present = -1;
+    endfunction
+
+    function int cells();
+      return cells_of_length(length);
+    endfunction
+
+    function bit length_valid();
+      return length >= MinLenBytes && length <= MaxLenBytes;
+    endfunction
+
+    function string describe();
+      return $sformatf("packet %0d (queue %0d, %0d bytes%s)", id, queue, length,
+                       error == LenOk ? "" : $sformatf(", %s", error.name()));
+    endfunction
+  endclass
+
+  typedef struct {
+    bit strict;
+    bit shaped;
+    bit early;
+    bit lossless;
+    bit pushout;
+    int alpha;
+    int reserve;
+    int headroom;
+    int xoff;
+    int xon;
+    int quantum;
+    int rate;
+    int burst;
+  } class_cfg_t;
+
+  // Register-level configuration, as in the shadow or as in use
+  class utm_config;
+    class_cfg_t klass[NumClasses];
+    int queue_class[NumQueues];
+    int queue_quantum[NumQueues];
+    bit port_shaped;
+    int overhead;
+    int lookahead;
+    int port_rate;
+    int port_burst;
+    int irq_enable;
+
+    function new();
+      for (int k = 0; k < NumClasses; k++) begin
+        klass[k] = '{strict: 0, shaped: 0, early: 0, lossless: 0, pushout: 0, alpha: 6,
+                     reserve: 32, headroom: 0, xoff: 0, xon: 0, quantum: 2048,
+                     rate: 'h100000, burst: 16384};
+      end
+      klass[7].strict = 1;
+      klass[7].lossless = 1;
+      klass[7].early = 1;
+      klass[7].reserve = 512;
+      klass[7].headroom = 320;
+      klass[7].xoff = 512;
+      klass[7].xon = 448;
+      klass[6].strict = 1;
+      klass[5].pushout = 1;
+      for (int q = 0; q < NumQueues; q++) begin
+        queue_class[q] = q >> 3;
+        queue_quantum[q] = 2048;
+      end
+      port_shaped = 0;
+      overhead = 20;
+      lookahead = 4;
+      port_rate = 'h100000;
+      port_burst = 0;
+      irq_enable = 0;
+    endfunction
+
+    function utm_config copy();
+      utm_config c = new();
+      c.klass = klass;
+      c.queue_class = queue_class;
+      c.queue_quantum = queue_quantum;
+      c.port_shaped = port_shaped;
+      c.overhead = overhead;
+      c.lookahead = lookahead;
+      c.port_rate = port_rate;
+      c.port_burst = port_burst;
+      c.irq_enable = irq_enable;
+      return c;
+    endfunction
+
+    function int reserved_total();
+      int sum = 0;
+      for (int k = 0; k < NumClasses; k++)
+        sum += klass[k].reserve + (klass[k].lossless ? klass[k].headroom : 0);
+      return sum;
+    endfunction
+
+    function bit fits();
+      return reserved_total() <= NumCells;
+    endfunction
+
+    function bit same_ingress(utm_config other);
+      for (int k = 0; k < NumClasses; k++) begin
+        if (klass[k].lossless != other.klass[k].lossless || klass[k].pushout != other.klass[k].pushout ||
+            klass[k].alpha != other.klass[k].alpha || klass[k].reserve != other.klass[k].reserve ||
+            klass[k].headroom != other.klass[k].headroom || klass[k].xoff != other.klass[k].xoff ||
+            klass[k].xon != other.klass[k].xon)
+          return 0;
+      end
+      return queue_class == other.queue_class;
+    endfunction
+
+    function bit class_pushout(int k);
+      return klass[k].pushout && !klass[k].lossless;
+    endfunction
+
+    function bit any_shaping();
+      if (port_shaped) return 1;
+      for (int k = 0; k < NumClasses; k++) if (klass[k].shaped) return 1;
+      return 0;
+    endfunction
+
+    // Register words
+    function int mode_word(int k);
+      return (klass[k].strict ? 1 : 0) | (klass[k].shaped ? 2 : 0) | (klass[k].early ? 4 : 0) |
+          (klass[k].lossless ? 'h10 : 0) | (klass[k].pushout ? 'h20 : 0) | ((klass[k].alpha & 15) << 8);
+    endfunction
+
+    function int xoff_word(int k);
+      return (klass[k].xoff & 'hFFF) | ((klass[k].xon & 'hFFF) << 16);
+    endfunction
+
+    function int port_ctrl_word();
+      return (port_shaped ? 1 : 0) | ((overhead & 'hFF) << 8) | ((lookahead & 'h1F) << 16);
+    endfunction
+
+    function int queue_word(int q);
+      return (queue_class[q] & 7) | ((queue_quantum[q] & 'hFFFF) << 16);
+    endfunction
+  endclass
+
+  localparam int StUndecided = 0;
+  localparam int StAdmitted = 1;
+  localparam int StDropped = 2;
+  localparam int StEvicted = 3;
+  localparam int StDiscarded = 4;
+
+  localparam int StageWritten = 0;
+  localparam int StageLinked = 1;
+  localparam int StagePopped = 2;
+  localparam int StageReleased = 3;
+
+  localparam int DropNone = 0;
+  localparam int DropLength = 1;
+  localparam int DropLossless = 2;
+  localparam int DropNoRoom = 3;
+  localparam int DropThreshold = 4;
+  localparam int DropTotal = 5;
+
+  // A counter read requested by the model, and its result
+  typedef struct {
+    int queue;
+    bit push;
+    longint after;
+    longint value;
+    longint t;
+  } probe_t;
+
+  // An event of a packet whose cycle is known only within a window
+  typedef struct {
+    int id;
+    int stage;
+    longint t_min;
+    longint t_max;
+  } timed_event_t;
+
+  // One outcome of an admission decision
+  class utm_outcome;
+    bit admit;
+    int reason;
+    int klass;
+    int version;
+    int victims[$];
+    bit seen_all[$];
+
+    function bit same(utm_outcome other);
+      return admit == other.admit && reason == other.reason && klass == other.klass &&
+          version == other.version && victims == other.victims;
+    endfunction
+
+    function string describe();
+      string text = admit ? "admit" : $sformatf("drop (reason %0d)", reason);
+      if (victims.size() > 0) begin
+        text = {text, " evicting"};
+        foreach (victims[i]) text = {text, $sformatf(" %0d", victims[i])};
+      end
+      return text;
+    endfunction
+  endclass
+
+  // Model state of one way the design may have gone
+  class utm_state;
+    int status[];
+    int stage[];
+    int charged[];
+    int evicted_by[];
+    int occupancy[NumClasses];
+    int inflight[NumClasses];
+    int queue_list[NumQueues][$];
+    int victim_last[NumClasses];
+    int version;
+    longint enqueued[NumQueues];
+    longint dropped[NumQueues];
+    longint pushed[NumQueues];
+    longint length_errors_min;
+    longint length_errors_max;
+    longint mismatch_min;
+    longint mismatch_max;
+    bit lossless_drop;
+    bit commit_refused;
+    bit length_error_min;
+    bit length_error_max;
+    int peak[NumClasses];
+    int peak_total;
+    string reason;
+
+    function new();
+      for (int k = 0; k < NumClasses; k++) begin
+        occupancy[k] = 0;
+        inflight[k] = 0;
+        victim_last[k] = NumQueues - 1;
+        peak[k] = 0;
+      end
+      for (int q = 0; q < NumQueues; q++) begin
+        enqueued[q] = 0;
+        dropped[q] = 0;
+        pushed[q] = 0;
+      end
+      version = 0;
+    endfunction
+
+    function void grow(int count);
+      if (count > status.size()) begin
+        int size = count + 1024;
+        status = new[size](status);
+        stage = new[size](stage);
+        charged = new[size](charged);
+        evicted_by = new[size](evicted_by);
+      end
+    endfunction
+
+    function utm_state copy();
+      utm_state c = new();
+      c.status = status;
+      c.stage = stage;
+      c.charged = charged;
+      c.evicted_by = evicted_by;
+      c.occupancy = occupancy;
+      c.inflight = inflight;
+      c.queue_list = queue_list;
+      c.victim_last = victim_last;
+      c.version = version;
+      c.enqueued = enqueued;
+      c.dropped = dropped;
+      c.pushed = pushed;
+      c.length_errors_min = length_errors_min;
+      c.length_errors_max = length_errors_max;
+      c.mismatch_min = mismatch_min;
+      c.mismatch_max = mismatch_max;
+      c.lossless_drop = lossless_drop;
+      c.commit_refused = commit_refused;
+      c.length_error_min = length_error_min;
+      c.length_error_max = length_error_max;
+      c.peak = peak;
+      c.peak_total = peak_total;
+      return c;
+    endfunction
+
+    function int total();
+      int sum = 0;
+      for (int k = 0; k < NumClasses; k++) sum += occupancy[k];
+      return sum;
+    endfunction
+
+    function void remove_from_queue(int q, int id);
+      for (int i = 0; i < queue_list[q].size(); i++) begin
+        if (queue_list[q][i] == id) begin
+          queue_list[q].delete(i);
+          return;
+        end
+      end
+    endfunction
+
+    function void note_peak();
+      int sum = 0;
+      for (int k = 0; k < NumClasses; k++) begin
+        if (occupancy[k] > peak[k]) peak[k] = occupancy[k];
+        sum += occupancy[k];
+      end
+      if (sum > peak_total) peak_total = sum;
+    endfunction
+  endclass
+
+  // Scratch state of one scenario of one decision
+  class utm_trial;
+    int occupancy[NumClasses];
+    int inflight[NumClasses];
+    int victim_last[NumClasses];
+    bit linked[int];
+    bit popped[int];
+    bit evicted[int];
+    int victims[$];
+    int next_run_pop;
+    int slack;
+
+    function utm_trial copy();
+      utm_trial c = new();
+      c.occupancy = occupancy;
+      c.inflight = inflight;
+      c.victim_last = victim_last;
+      c.linked = linked;
+      c.popped = popped;
+      c.evicted = evicted;
+      c.victims = victims;
+      c.next_run_pop = next_run_pop;
+      c.slack = slack;
+      return c;
+    endfunction
+  endclass
+
+  // Admission, pushout, queues and counters from the specification, followed
+  // through every outcome that the timing windows allow
+  class utm_model;
+    utm_packet packets[$];
+    int pending[$];
+    int egress_pending[$];
+    timed_event_t events[$];
+    utm_state branches[$];
+    int epoch;
+    longint epoch_start;
+    bit lost;
+
+    // Configuration in use, with the window in which a commit lands
+    utm_config ingress[$];
+    longint ingress_from[$];
+    longint ingress_until[$];
+    utm_config egress_old;
+    utm_config egress;
+    longint egress_from;
+    longint egress_until;
+
+    // Port histories
+    longint in_beat_time[4096];
+    longint in_beats;
+    longint out_beat_time[4096];
+    longint out_beats;
+    longint chosen_beats;
+    bit line_busy;
+    longint line_idle_since;
+    bit pause_rx_history[NumClasses][HistoryDepth];
+    bit pause_tx_history[NumClasses][HistoryDepth];
+    longint flush_until;
+    longint last_run_end;
+
+    // Counter reads that settle open outcomes
+    probe_t probe_requests[$];
+    probe_t probe_results[$];
+    int probes;
+
+    // Statistics and cover points
+    int decisions;
+    int ambiguous;
+    int forks;
+    int most_branches;
+    int covers[string];
+    longint class_bytes[NumClasses];
+    longint queue_bytes[NumQueues];
+    longint class_packets[NumClasses];
+    longint worst_latency[NumClasses];
+    bit measure;
+
+    function new();
+      utm_config reset_config = new();
+      ingress.push_back(reset_config);
+      ingress_from.push_back(0);
+      ingress_until.push_back(0);
+      egress = reset_config.copy();
+      egress_old = egress;
+      egress_from = 0;
+      egress_until = 0;
+      start_epoch(0);
+    endfunction
+
+    function void hit(string name);
+      if (covers.exists(name)) covers[name]++;
+      else covers[name] = 1;
+    endfunction
+
+    function int covered(string name);
+      return covers.exists(name) ? covers[name] : 0;
+    endfunction
+
+    function void start_epoch(longint t);
+      utm_state fresh = new();
+      fresh.grow(packets.size());
+      branches.delete();
+      branches.push_back(fresh);
+      pending.delete();
+      egress_pending.delete();
+      events.delete();
+      probe_requests.delete();
+      probe_results.delete();
+      epoch++;
+      epoch_start = t;
+      chosen_beats = 0;
+      out_beats = 0;
+      line_busy = 0;
+      line_idle_since = t;
+      flush_until = -1;
+      last_run_end = -1;
+    endfunction
+
+    function utm_config ingress_config();
+      return ingress[ingress.size()-1];
+    endfunction
+
+    // Packets
+    function utm_packet create(int queue, int tuser_class, int length, length_error_e error,
+                               utm_random rng);
+      utm_packet p = new(packets.size(), queue, tuser_class, length, error, rng);
+      packets.push_back(p);
+      foreach (branches[i]) branches[i].grow(packets.size());
+      return p;
+    endfunction
+
+    // Reset of the design: every queue, counter and setting is cleared
+    function void design_reset(longint t);
+      flush(t);
+      foreach (packets[i]) begin
+        if (packets[i].epoch == epoch && packets[i].started && !packets[i].done)
+          packets[i].aborted = 1;
+      end
+      begin
+        utm_config reset_config = new();
+        ingress.delete();
+        ingress_from.delete();
+        ingress_until.delete();
+        ingress.push_back(reset_config);
+        ingress_from.push_back(t);
+        ingress_until.push_back(t);
+        egress = reset_config.copy();
+        egress_old = egress;
+        egress_from = t;
+        egress_until = t;
+      end
+      start_epoch(t);
+    endfunction
+
+    // Configuration commits, from the write of COMMIT to PENDING seen low
+    function void commit_ingress(utm_config next, longint t_write, longint t_done);
+      if (next.same_ingress(ingress_config())) return;
+      ingress.push_back(next.copy());
+      ingress_from.push_back(t_write);
+      ingress_until.push_back(t_done);
+    endfunction
+
+    function void commit_egress(utm_config next, longint t_write, longint t_done);
+      egress_old = egress;
+      egress = next.copy();
+      egress_from = t_write;
+      egress_until = t_done;
+    endfunction
+
+    function void commit_done(longint t);
+      if (ingress_until[ingress_until.size()-1] == Never) ingress_until[ingress_until.size()-1] = t;
+      if (egress_until == Never) egress_until = t;
+    endfunction
+
+    // The previous egress settings stop mattering once no choice can predate the commit
+    function void retire_egress();
+      if (egress_until != Never && cycle > egress_until + 64) egress_old = egress;
+    endfunction
+
+    function void commit_refused();
+      foreach (branches[b]) branches[b].commit_refused = 1;
+    endfunction
+
+    // Branches still on an old map once no pending decision can come before the walk
+    function void settle_versions();
+      int latest = ingress.size() - 1;
+      longint next_low = cycle;
+      if (latest == 0 || ingress_until[latest] == Never) return;
+      if (pending.size() > 0) next_low = packets[pending[0]].t_first;
+      if (ingress_until[latest] + 2 >= next_low) return;
+      foreach (branches[b]) if (branches[b].version < latest) switch_version(branches[b], latest);
+    endfunction
+
+    function bit egress_settled(longint t0, longint t1);
+      return t0 > egress_until || t1 < egress_from;
+    endfunction
+
+    function int lookahead_bound();
+      return (egress.lookahead > egress_old.lookahead) ? egress.lookahead : egress_old.lookahead;
+    endfunction
+
+    // Ingress observations
+    function void ingress_beat(longint t);
+      in_beat_time[in_beats%4096] = t;
+      in_beats++;
+    endfunction
+
+    function void ingress_first(utm_packet p, longint t);
+      p.started = 1;
+      p.t_first = t;
+      p.first_beat = in_beats - 1;
+      p.epoch = epoch;
+      pending.push_back(p.id);
+    endfunction
+
+    function void ingress_last(utm_packet p, longint t);
+      timed_event_t link;
+      p.finished = 1;
+      p.t_last = t;
+      if (p.error == LenOk) begin
+        link.id = p.id;
+        link.stage = StageLinked;
+        link.t_min = t + 1;
+        link.t_max = t + LinkMax;
+        events.push_back(link);
+      end
+    endfunction
+
+    // Egress observations
+    function longint next_choice_low();
+      longint target = chosen_beats - lookahead_bound();
+      if (target <= 0) return epoch_start;
+      if (out_beats >= target) return out_beat_time[(target-1)%4096];
+      return Never;
+    endfunction
+
+    function longint horizon();
+      longint low;
+      longint h;
+      if (flush_until >= 0) return flush_until;
+      low = next_choice_low();
+      h = (low > cycle) ? cycle : low - 1;
+      if (!line_busy && cycle >= line_idle_since + IdleMargin) h = max2(h, cycle - IdleMargin);
+      return h;
+    endfunction
+
+    function utm_packet identify(logic [127:0] beat, logic [8:0] user);
+      int id = int'(beat[31:0]);
+      if (beat[39:32] != SignatureMark || id < 0 || id >= packets.size()) begin
+        fail($sformatf("egress packet on queue %0d carries no known signature (first bytes %h)",
+                       user[5:0], beat[63:0]));
+        return null;
+      end
+      return packets[id];
+    endfunction
+
+    function void egress_present(utm_packet p, longint t, int out_class);
+      timed_event_t pop;
+      timed_event_t freeing;
+      if (p.seen) begin
+        fail($sformatf("%s leaves a second time", p.describe()));
+        return;
+      end
+      if (p.epoch != epoch || p.aborted) begin
+        fail($sformatf("%s was lost in a reset but leaves afterwards", p.describe()));
+        return;
+      end
+      if (!p.finished) begin
+        fail($sformatf("%s leaves before its last beat arrived", p.describe()));
+        return;
+      end
+      p.seen = 1;
+      p.t_present = t;
+      p.out_class = out_class;
+      p.choose_low = max2(next_choice_low(), p.t_last + 1);
+      if (p.choose_low > t) p.choose_low = t;
+      chosen_beats += beats_of_length(p.length);
+      line_busy = 1;
+      foreach (events[i]) begin
+        if (events[i].id == p.id && events[i].stage == StageLinked && events[i].t_max > t)
+          events[i].t_max = t;
+      end
+      pop.id = p.id;
+      pop.stage = StagePopped;
+      pop.t_min = p.choose_low;
+      pop.t_max = t;
+      events.push_back(pop);
+      freeing.id = p.id;
+      freeing.stage = StageReleased;
+      freeing.t_min = p.choose_low;
+      freeing.t_max = Never;
+      events.push_back(freeing);
+      egress_pending.push_back(p.id);
+    endfunction
+
+    function void egress_beat(longint t);
+      out_beat_time[out_beats%4096] = t;
+      out_beats++;
+      if (out_beats >= chosen_beats) begin
+        line_busy = 0;
+        line_idle_since = t;
+      end
+    endfunction
+
+    function void egress_last(utm_packet p, longint t);
+      p.t_out_last = t;
+      p.done = 1;
+      foreach (events[i]) begin
+        if (events[i].id == p.id && events[i].stage == StageReleased) events[i].t_max = t + 2;
+      end
+    endfunction
+
+    // Pause histories
+    function void record_pause(longint t, logic [7:0] rx, logic [7:0] tx);
+      for (int k = 0; k < NumClasses; k++) begin
+        pause_rx_history[k][t%HistoryDepth] = rx[k];
+        pause_tx_history[k][t%HistoryDepth] = tx[k];
+      end
+    endfunction
+
+    function bit paused_throughout(int k, longint t0, longint t1);
+      if (t0 < 0) t0 = 0;
+      if (t1 - t0 >= HistoryDepth) t0 = t1 - HistoryDepth + 1;
+      for (longint t = t0; t <= t1; t++) if (!pause_rx_history[k][t%HistoryDepth]) return 0;
+      return 1;
+    endfunction
+
+    function bit unpaused_throughout(int k, longint t0, longint t1);
+      if (t0 < 0) t0 = 0;
+      if (t1 - t0 >= HistoryDepth) t0 = t1 - HistoryDepth + 1;
+      for (longint t = t0; t <= t1; t++) if (pause_rx_history[k][t%HistoryDepth]) return 0;
+      return 1;
+    endfunction
+
+    // Shared free space, dynamic threshold and evictable space
+    function int free_space(const ref int occupancy[NumClasses], input utm_config cfg);
+      int f = NumCells;
+      for (int k = 0; k < NumClasses; k++) begin
+        int floor = cfg.klass[k].reserve + (cfg.klass[k].lossless ? cfg.klass[k].headroom : 0);
+        f -= (occupancy[k] > floor) ? occupancy[k] : floor;
+      end
+      return f;
+    endfunction
+
+    function int threshold(int f, int alpha);
+      int base = (f > 0) ? f : 0;
+      int code = (alpha > AlphaMax) ? AlphaMax : alpha;
+      if (code >= AlphaUnity) return base << (code - AlphaUnity);
+      return base >> (AlphaUnity - code);
+    endfunction
+
+    function int evictable_term(utm_trial trial, int k, utm_config cfg);
+      int r = cfg.klass[k].reserve;
+      int over = trial.occupancy[k] - r;
+      int busy = trial.inflight[k] - r;
+      return ((over > 0) ? over : 0) - ((busy > 0) ? busy : 0);
+    endfunction
+
+    function int evictable(utm_trial trial, int c, utm_config cfg);
+      int e = 0;
+      for (int k = 0; k < c; k++) if (!cfg.klass[k].lossless) e += evictable_term(trial, k, cfg);
+      return e;
+    endfunction
+
+    function bit trial_linked(utm_state st, utm_trial trial, int id);
+      return st.stage[id] >= StageLinked || trial.linked.exists(id);
+    endfunction
+
+    // Tail of a queue as a pushout run would see it, or -1
+    function int trial_tail(utm_state st, utm_trial trial, int q);
+      for (int i = st.queue_list[q].size() - 1; i >= 0; i--) begin
+        int id = st.queue_list[q][i];
+        if (trial.evicted.exists(id) || trial.popped.exists(id)) continue;
+        if (!trial_linked(st, trial, id)) continue;
+        return id;
+      end
+      return -1;
+    endfunction
+
+    // Every outcome of one admission decision that the uncertain events allow
+    function void evaluate(utm_state st, utm_packet p, const ref timed_event_t prior[$],
+                           const ref timed_event_t in_run[$], input utm_config cfg, int version,
+                           ref utm_outcome outcomes[$], ref int invalid);
+      int count = prior.size();
+      int limit;
+      bit cut_only = count > MaxUncertain;
+      int c = cfg.queue_class[p.queue];
+      int n = p.cells();
+      limit = cut_only ? count + 1 : (1 << count);
+      for (int mask = 0; mask < limit; mask++) begin
+        utm_trial trial = new();
+        bit ok = 1;
+        bit chosen[$];
+        for (int i = 0; i < count; i++)
+          chosen.push_back(cut_only ? (i < mask) : mask[i]);
+        trial.occupancy = st.occupancy;
+        trial.inflight = st.inflight;
+        trial.victim_last = st.victim_last;
+
+        // Scenario consistency and effect
+        for (int i = 0; i < count && ok; i++) begin
+          int id = prior[i].id;
+          if (!chosen[i] || st.status[id] != StAdmitted) continue;
+          if (st.stage[id] >= prior[i].stage) continue;
+          for (int j = 0; j < count; j++) begin
+            if (chosen[j]) continue;
+            if (prior[j].id == id && prior[j].stage < prior[i].stage &&
+                st.stage[id] < prior[j].stage)
+              ok = 0;
+            if (prior[i].stage >= StagePopped && prior[j].stage == prior[i].stage &&
+                st.status[prior[j].id] == StAdmitted && st.stage[prior[j].id] < prior[j].stage &&
+                packets[prior[j].id].t_present < packets[id].t_present)
+              ok = 0;
+          end
+        end
+        if (!ok) continue;
+        for (int i = 0; i < count; i++) begin
+          int id = prior[i].id;
+          int k = st.charged[id];
+          int cells = packets[id].cells();
+          if (!chosen[i] || st.status[id] != StAdmitted) continue;
+          case (prior[i].stage)
+            StageLinked:
+            if (st.stage[id] < StageLinked && !trial.linked.exists(id)) begin
+              trial.linked[id] = 1;
+              trial.inflight[k] -= cells;
+            end
+            StagePopped:
+            if (st.stage[id] < StagePopped && !trial.popped.exists(id)) begin
+              if (st.stage[id] < StageLinked && !trial.linked.exists(id)) begin
+                trial.linked[id] = 1;
+                trial.inflight[k] -= cells;
+              end
+              trial.popped[id] = 1;
+              trial.inflight[k] += cells;
+            end
+            StageReleased: begin
+              trial.occupancy[k] -= cells;
+              trial.inflight[k] -= cells;
+            end
+            default: ;
+          endcase
+        end
+        decide_trial(st, p, trial, in_run, cfg, c, n, version, chosen, outcomes, invalid);
+      end
+    endfunction
+
+    // Events that every scenario of an outcome had before the decision are
+    // then known to precede every later decision of that branch
+    function void add_outcome(ref utm_outcome outcomes[$], input utm_outcome o, input bit chosen[$]);
+      foreach (outcomes[i]) begin
+        if (outcomes[i].same(o)) begin
+          foreach (chosen[j]) outcomes[i].seen_all[j] &= chosen[j];
+          return;
+        end
+      end
+      o.seen_all = chosen;
+      outcomes.push_back(o);
+    endfunction
+
+    // Admission of one scenario, with pops that may land inside a pushout run
+    function void decide_trial(utm_state st, utm_packet p, utm_trial start,
+                               const ref timed_event_t in_run[$], input utm_config cfg, int c,
+                               int n, int version, bit chosen[$], ref utm_outcome outcomes[$],
+                               ref int invalid);
+      utm_outcome o = new();
+      int r;
+      int s;
+      int f;
+      int t;
+      int work = 0;
+      utm_trial open[$];
+      o.klass = c;
+      o.version = version;
+      t = 0;
+      for (int k = 0; k < NumClasses; k++) t += start.occupancy[k];
+      r = cfg.klass[c].reserve - start.occupancy[c];
+      if (r < 0) r = 0;
+      if (r > n) r = n;
+      s = n - r;
+      f = free_space(start.occupancy, cfg);
+
+      if (cfg.klass[c].lossless) begin
+        o.admit = start.occupancy[c] + n <= cfg.klass[c].reserve + cfg.klass[c].headroom;
+        o.reason = o.admit ? DropNone : DropLossless;
+      end else if (cfg.klass[c].pushout) begin
+        if (s <= f) begin
+          o.admit = 1;
+        end else if (s > f + evictable(start, c, cfg)) begin
+          o.admit = 0;
+          o.reason = DropNoRoom;
+        end else begin
+          start.slack = f + evictable(start, c, cfg) - s;
+          start.next_run_pop = 0;
+          open.push_back(start);
+          while (open.size() > 0) begin
+            utm_trial trial = open.pop_back();
+            int fnow = free_space(trial.occupancy, cfg);
+            int victim = -1;
+            int victim_class = -1;
+            int victim_queue = -1;
+            work++;
+            if (work > 4096) begin
+              fail($sformatf("%s: pushout scenarios past the model's limit", p.describe()));
+              break;
+            end
+            if (s <= fnow) begin
+              utm_outcome done = new();
+              done.admit = 1;
+              done.klass = c;
+              done.version = version;
+              done.victims = trial.victims;
+              add_outcome(outcomes, done, chosen);
+              continue;
+            end
+
+            // A later pop may land prior this victim step
+            while (trial.next_run_pop < in_run.size()) begin
+              int id = in_run[trial.next_run_pop].id;
+              if (st.status[id] != StAdmitted || st.stage[id] >= StagePopped || trial.popped.exists(id))
+                trial.next_run_pop++;
+              else break;
+            end
+            if (trial.next_run_pop < in_run.size()) begin
+              int id = in_run[trial.next_run_pop].id;
+              int k = st.charged[id];
+              int cells = packets[id].cells();
+              utm_trial other = trial.copy();
+              bit allowed = !other.evicted.exists(id);
+              if (k < c && !cfg.klass[k].lossless) begin
+                if (cells > other.slack) allowed = 0;
+                else other.slack -= cells;
+              end
+              if (allowed) begin
+                if (st.stage[id] < StageLinked && !other.linked.exists(id)) begin
+                  other.linked[id] = 1;
+                  other.inflight[k] -= cells;
+                end
+                other.popped[id] = 1;
+                other.inflight[k] += cells;
+                other.next_run_pop++;
+                open.push_back(other);
+              end
+            end
+
+            // Next victim
+            for (int k = 0; k < c && victim < 0; k++) begin
+              if (cfg.klass[k].lossless || evictable_term(trial, k, cfg) <= 0) continue;
+              for (int step = 1; step <= NumQueues && victim < 0; step++) begin
+                int q = (trial.victim_last[k] + step) % NumQueues;
+                int tail;
+                if (cfg.queue_class[q] != k) continue;
+                tail = trial_tail(st, trial, q);
+                if (tail >= 0) begin
+                  victim = tail;
+                  victim_class = k;
+                  victim_queue = q;
+                end
+              end
+            end
+            if (victim < 0 || packets[victim].seen) begin
+              invalid++;
+              continue;
+            end
+            trial.evicted[victim] = 1;
+            trial.victims.push_back(victim);
+            trial.victim_last[victim_class] = victim_queue;
+            trial.occupancy[victim_class] -= packets[victim].cells();
+            open.push_back(trial);
+          end
+          return;
+        end
+      end else begin
+        o.admit = (s == 0) || (s <= f &&
+                               start.occupancy[c] + n - cfg.klass[c].reserve <=
+                               threshold(f, cfg.klass[c].alpha));
+        o.reason = o.admit ? DropNone : DropThreshold;
+      end
+      if (o.admit && t + n > NumCells) begin
+        o.admit = 0;
+        o.reason = DropTotal;
+      end
+      add_outcome(outcomes, o, chosen);
+    endfunction
+
+    // Definite events reach every branch in time order
+    function void apply_stage(utm_state st, int id, int stage);
+      utm_packet p = packets[id];
+      int k = st.charged[id];
+      int n = p.cells();
+      if (st.status[id] != StAdmitted) return;
+      while (st.stage[id] < stage) begin
+        case (st.stage[id])
+          StageWritten: begin
+            st.inflight[k] -= n;
+            st.enqueued[p.queue]++;
+          end
+          StageLinked: begin
+            st.inflight[k] += n;
+            st.remove_from_queue(p.queue, id);
+          end
+          StagePopped: begin
+            st.occupancy[k] -= n;
+            st.inflight[k] -= n;
+          end
+          default: ;
+        endcase
+        st.stage[id]++;
+      end
+    endfunction
+
+    function bit definite(timed_event_t e, longint a);
+      if (e.stage == StageReleased) return e.t_max + 2 <= a;
+      return e.t_max < a;
+    endfunction
+
+    function void apply_definite(longint a);
+      timed_event_t keep[$];
+      foreach (events[i]) begin
+        if (definite(events[i], a)) begin
+          foreach (branches[b]) apply_stage(branches[b], events[i].id, events[i].stage);
+        end else keep.push_back(events[i]);
+      end
+      events = keep;
+    endfunction
+
+    // Window of the decision start of a packet, or 0 while still open
+    function bit decision_window(utm_packet p, output longint low, output longint high);
+      longint bound = max2(p.t_first + DecideMax, last_run_end);
+      low = p.t_first;
+
+      // Later beats cannot enter the beat FIFO before this packet's first beat left it
+      if (in_beats > p.first_beat + 17) bound = min2(bound, in_beat_time[(p.first_beat+17)%4096] + 4);
+      if (p.seen) bound = min2(bound, p.t_present - 1);
+      if (p.finished && p.error == LenOk) bound = min2(bound, max2(p.t_last + LinkMax, last_run_end));
+      if (bound < low) bound = low;
+      high = bound;
+      if (flush_until >= 0) begin
+        if (high > flush_until) high = max2(low, flush_until);
+        return 1;
+      end
+      return cycle > high + 1;
+    endfunction
+
+    function void apply_outcome(utm_state st, utm_packet p, utm_outcome o);
+      int q = p.queue;
+      int n = p.cells();
+      utm_config cfg = ingress[o.version];
+      if (o.version > st.version) switch_version(st, o.version);
+      if (p.tuser_class != o.klass) begin
+        st.mismatch_max++;
+        if (o.admit) st.mismatch_min++;
+      end
+      foreach (o.victims[i]) begin
+        int id = o.victims[i];
+        int k = st.charged[id];
+        if (st.stage[id] < StageLinked) apply_stage(st, id, StageLinked);
+        st.status[id] = StEvicted;
+        st.evicted_by[id] = p.id;
+        st.occupancy[k] -= packets[id].cells();
+        st.remove_from_queue(packets[id].queue, id);
+        st.pushed[packets[id].queue]++;
+        st.victim_last[k] = packets[id].queue;
+      end
+      if (o.admit) begin
+        st.status[p.id] = StAdmitted;
+        st.stage[p.id] = StageWritten;
+        st.charged[p.id] = o.klass;
+        st.occupancy[o.klass] += n;
+        st.inflight[o.klass] += n;
+        st.queue_list[q].push_back(p.id);
+        st.note_peak();
+        if (p.error != LenOk) begin
+          // Discard credit is back prior the next decision
+          st.status[p.id] = StDiscarded;
+          st.occupancy[o.klass] -= n;
+          st.inflight[o.klass] -= n;
+          st.remove_from_queue(q, p.id);
+          st.dropped[q]++;
+          st.length_errors_min++;
+          st.length_errors_max++;
+          st.length_error_min = 1;
+          st.length_error_max = 1;
+        end
+      end else begin
+        st.status[p.id] = StDropped;
+        st.dropped[q]++;
+        if (o.reason == DropLossless) st.lossless_drop = 1;
+        if (p.error != LenOk) begin
+          st.length_errors_max++;
+          st.length_error_max = 1;
+        end
+      end
+    endfunction
+
+    // The walk of a map commit moves linked cells to the new class
+    function void switch_version(utm_state st, int version);
+      utm_config next = ingress[version];
+      for (int q = 0; q < NumQueues; q++) begin
+        for (int i = 0; i < st.queue_list[q].size(); i++) begin
+          int id = st.queue_list[q][i];
+          int from = st.charged[id];
+          int to = next.queue_class[q];
+          int n = packets[id].cells();
+          if (st.status[id] != StAdmitted || from == to) continue;
+          st.occupancy[from] -= n;
+          st.occupancy[to] += n;
+          if (st.stage[id] < StageLinked) begin
+            st.inflight[from] -= n;
+            st.inflight[to] += n;
+          end
+          st.charged[id] = to;
+        end
+      end
+      st.version = version;
+    endfunction
+
+    function void decide(utm_packet p, longint low, longint high);
+      timed_event_t prior[$];
+      timed_event_t in_run[$];
+      utm_state next[$];
+      int versions[$];
+      p.decide_low = low;
+      p.decide_high = high;
+      decisions++;
+
+      // Declared length out of range never reaches admission
+      if (!p.length_valid()) begin
+        foreach (branches[b]) begin
+          utm_state st = branches[b];
+          st.status[p.id] = StDropped;
+          st.dropped[p.queue]++;
+          st.length_errors_min++;
+          st.length_errors_max++;
+          st.length_error_min = 1;
+          st.length_error_max = 1;
+          if (p.tuser_class != ingress_config().queue_class[p.queue]) st.mismatch_max++;
+        end
+        p.decided = 1;
+        return;
+      end
+
+      apply_definite(low);
+      foreach (events[i]) begin
+        if (events[i].t_min <= high) prior.push_back(events[i]);
+        if (events[i].stage == StagePopped && events[i].t_min <= high + longint'(RunCycles))
+          in_run.push_back(events[i]);
+      end
+      in_run.sort() with (packets[item.id].t_present);
+
+      // Configuration versions this decision may have used
+      for (int v = 0; v < ingress.size(); v++) begin
+        if (v > 0 && ingress_from[v] > high) continue;
+        if (v + 1 < ingress.size() && ingress_until[v+1] != Never && ingress_until[v+1] + 2 < low)
+          continue;
+        versions.push_back(v);
+      end
+
+      foreach (branches[b]) begin
+        utm_state st = branches[b];
+        utm_outcome outcomes[$];
+        int invalid = 0;
+        foreach (versions[i]) begin
+          if (versions[i] < st.version) continue;
+          evaluate(st, p, prior, in_run, ingress[versions[i]], versions[i], outcomes, invalid);
+        end
+        if (outcomes.size() == 0) begin
+          st.reason = $sformatf("no outcome of the decision on %s fits what has left", p.describe());
+          if (branches.size() == 1) report_divergence(st.reason);
+          continue;
+        end
+        if (debug && b == 0 && outcomes.size() == 1 && !outcomes[0].admit &&
+            ingress_config().class_pushout(ingress_config().queue_class[p.queue])) begin
+          utm_trial t = new();
+          t.occupancy = st.occupancy;
+          t.inflight = st.inflight;
+          note($sformatf("%s dropped (reason %0d): F %0d, E %0d, O %p, I %p, window %0d..%0d, %0d uncertain",
+                         p.describe(), outcomes[0].reason, free_space(st.occupancy, ingress_config()),
+                         evictable(t, 5, ingress_config()), st.occupancy, st.inflight, low, high,
+                         prior.size()));
+        end
+        if (outcomes.size() > 1 && debug && b == 0) begin
+          string text = $sformatf("open decision on %s, window %0d..%0d:", p.describe(), low, high);
+          foreach (prior[i])
+            text = {text, $sformatf(" [%0d stage %0d %0d..%0d]", prior[i].id, prior[i].stage,
+                                    prior[i].t_min, prior[i].t_max)};
+          foreach (outcomes[i]) text = {text, " | ", outcomes[i].describe()};
+          text = {text, $sformatf(" (branches %0d, pending %0d, probes %0d/%0d)", branches.size(),
+                                  pending.size(), probe_requests.size(), probe_results.size())};
+          note(text);
+        end
+        if (outcomes.size() > 1) begin
+          probe_t request;
+          int seen[int];
+          ambiguous++;
+          forks += outcomes.size() - 1;
+          request.after = high + 24;
+          foreach (outcomes[i]) request.after = max2(request.after, high + 24 + 2 * outcomes[i].victims.size());
+          request.queue = p.queue;
+          request.push = 0;
+          ask(request);
+          foreach (outcomes[i]) begin
+            foreach (outcomes[i].victims[j]) begin
+              int q = packets[outcomes[i].victims[j]].queue;
+              if (seen.exists(q)) continue;
+              seen[q] = 1;
+              request.queue = q;
+              request.push = 1;
+              ask(request);
+            end
+          end
+        end
+        if (b == 0) begin
+          p.outcomes = outcomes.size();
+          p.admitted = outcomes[0].admit;
+          p.victim_count = outcomes[0].victims.size();
+        end
+        foreach (prior[i]) begin
+          if (prior[i].stage == StageLinked && st.status[prior[i].id] == StAdmitted &&
+              st.stage[prior[i].id] < StageLinked && ingress_config().class_pushout(
+              ingress_config().queue_class[p.queue]))
+            hit("pushout_decision_with_link_pending");
+          if (prior[i].stage == StagePopped && ingress_config().class_pushout(
+              ingress_config().queue_class[p.queue]))
+            hit("pushout_decision_with_pop_pending");
+        end
+        foreach (outcomes[i]) begin
+          utm_state target = (i == outcomes.size() - 1) ? st : st.copy();
+          if (outcomes.size() > 1) begin
+            foreach (outcomes[i].seen_all[j])
+              if (outcomes[i].seen_all[j]) apply_stage(target, prior[j].id, prior[j].stage);
+          end
+          apply_outcome(target, p, outcomes[i]);
+          if (outcomes[i].victims.size() > 0) begin
+            hit("pushout");
+            if (outcomes[i].victims.size() > 1) hit("pushout_several");
+          end
+          if (!outcomes[i].admit) hit($sformatf("drop_reason_%0d", outcomes[i].reason));
+          next.push_back(target);
+        end
+      end
+      if (next.size() == 0) begin
+        lost = 1;
+        next.push_back(branches[0]);
+      end
+      if (p.victim_count > 0 && high + 4 + 2 * p.victim_count > last_run_end)
+        last_run_end = high + 4 + 2 * p.victim_count;
+      branches = next;
+      if (branches.size() > most_branches) most_branches = branches.size();
+      if (branches.size() > MaxBranches) begin
+        fail($sformatf("the model cannot follow the design: %0d open outcomes at %s",
+                       branches.size(), p.describe()));
+        branches = '{branches[0]};
+        lost = 1;
+      end
+      p.decided = 1;
+    endfunction
+
+    function void report_divergence(string reason);
+      if (!lost) fail({"model and design diverge: ", reason});
+      lost = 1;
+    endfunction
+
+    // Order, class and presence of a packet that left
+    function void egress_check(utm_packet p);
+      utm_state alive[$];
+      string reason;
+      foreach (branches[b]) begin
+        utm_state st = branches[b];
+        int q = p.queue;
+        int head = -1;
+        if (st.status[p.id] != StAdmitted) begin
+          st.reason = $sformatf("%s left, but the model has it %s", p.describe(),
+                                st.status[p.id] == StDropped ? "dropped" :
+                                st.status[p.id] == StEvicted ? "pushed out" : "discarded");
+          reason = st.reason;
+          continue;
+        end
+        for (int i = 0; i < st.queue_list[q].size(); i++) begin
+          if (!packets[st.queue_list[q][i]].checked) begin
+            head = st.queue_list[q][i];
+            break;
+          end
+        end
+        if (head != p.id) begin
+          st.reason = $sformatf("%s left ahead of packet %0d of its queue", p.describe(), head);
+          reason = st.reason;
+          continue;
+        end
+        if (st.charged[p.id] != p.out_class) begin
+          int old_class = st.charged[p.id];
+          bit moved = 0;
+          for (int v = st.version + 1; v < ingress.size(); v++)
+            if (ingress[v].queue_class[q] == p.out_class) moved = 1;
+          for (int v = 0; v < st.version; v++)
+            if (ingress[v].queue_class[q] == p.out_class && p.choose_low <= ingress_until[st.version])
+              moved = 1;
+          if (!moved) begin
+            st.reason = $sformatf("%s left with class %0d where the model charged class %0d",
+                                  p.describe(), p.out_class, old_class);
+            reason = st.reason;
+            continue;
+          end
+          st.occupancy[old_class] -= p.cells();
+          st.occupancy[p.out_class] += p.cells();
+          if (st.stage[p.id] >= StagePopped) begin
+            st.inflight[old_class] -= p.cells();
+            st.inflight[p.out_class] += p.cells();
+          end
+          st.charged[p.id] = p.out_class;
+          hit("class_moved_at_egress");
+        end
+        alive.push_back(st);
+      end
+      p.checked = 1;
+      if (alive.size() == 0) begin
+        report_divergence(reason);
+        return;
+      end
+      branches = alive;
+      schedule_check(p);
+    endfunction
+
+    // Bounded rules of the scheduler
+    function void schedule_check(utm_packet p);
+      utm_state st = branches[0];
+      int c = p.out_class;
+      longint w0 = p.choose_low;
+      longint w1 = p.t_present - 1;
+      if (branches.size() != 1 || w1 < w0 || !egress_settled(w0 - 2, p.t_present)) return;
+      if (ingress.size() > 1 && ingress_until[ingress.size()-1] >= w0) return;
+
+      // Paused class chosen
+      if (paused_throughout(c, w0 - 2, w1))
+        fail($sformatf("%s was chosen while pause_rx[%0d] was high from cycle %0d to %0d",
+                       p.describe(), c, w0 - 2, w1));
+
+      // Strict classes first
+      if (egress.any_shaping()) return;
+      for (int h = NumClasses - 1; h >= 0; h--) begin
+        bit above_pushout = 0;
+        if (!egress.klass[h].strict) continue;
+        if (egress.klass[c].strict && h <= c) continue;
+        for (int k = h + 1; k < NumClasses; k++) if (ingress_config().class_pushout(k)) above_pushout = 1;
+        if (above_pushout || !unpaused_throughout(h, w0 - 2, w1)) continue;
+        for (int q = 0; q < NumQueues; q++) begin
+          if (ingress_config().queue_class[q] != h) continue;
+          for (int i = 0; i < st.queue_list[q].size(); i++) begin
+            utm_packet x = packets[st.queue_list[q][i]];
+            if (x.checked || !x.finished || x.t_last + LinkMax >= w0) continue;
+            fail($sformatf("%s of class %0d was chosen while strict class %0d held %s from cycle %0d",
+                           p.describe(), c, h, x.describe(), x.t_last + LinkMax));
+            return;
+          end
+        end
+      end
+      hit("strict_check");
+    endfunction
+
+    // Egress packet contents
+    function void egress_compare(utm_packet p, const ref byte unsigned bytes[$],
+                                 const ref logic [15:0] keeps[$], input int queue);
+      int expected_beats = beats_of_length(p.length);
+      if (p.error != LenOk) begin
+        fail($sformatf("%s with a length error left the block", p.describe()));
+        return;
+      end
+      if (queue != p.queue) fail($sformatf("%s left with queue %0d", p.describe(), queue));
+      if (keeps.size() != expected_beats) begin
+        fail($sformatf("%s left in %0d beats, expected %0d", p.describe(), keeps.size(),
+                       expected_beats));
+        return;
+      end
+      foreach (keeps[i]) begin
+        logic [15:0] want = (i == expected_beats - 1) ? keep_of_length(p.length) : 16'hFFFF;
+        if (keeps[i] !== want) begin
+          fail($sformatf("%s beat %0d has TKEEP %h, expected %h", p.describe(), i, keeps[i], want));
+          return;
+        end
+      end
+      for (int i = 0; i < p.length; i++) begin
+        if (bytes[i] !== p.data[i]) begin
+          fail($sformatf("%s byte %0d is %h, expected %h", p.describe(), i, bytes[i], p.data[i]));
+          return;
+        end
+      end
+      if (measure) begin
+        class_bytes[p.out_class] += p.length;
+        queue_bytes[p.queue] += p.length;
+        class_packets[p.out_class]++;
+      end
+    endfunction
+
+    // Decisions and egress checks as far as the observations allow
+    function void advance();
+      forever begin
+        bit progress = 0;
+        if (pending.size() > 0) begin
+          utm_packet p = packets[pending[0]];
+          longint low;
+          longint high;
+          if (p.aborted) begin
+            pending.pop_front();
+            progress = 1;
+          end else if (decision_window(p, low, high) && horizon() >= high) begin
+            decide(p, low, high);
+            pending.pop_front();
+            progress = 1;
+          end
+        end
+        if (!progress && egress_pending.size() > 0) begin
+          utm_packet p = packets[egress_pending[0]];
+          if (p.decided) begin
+            egress_pending.pop_front();
+            if (!lost) egress_check(p);
+            progress = 1;
+          end
+        end
+        if (!progress && probe_results.size() > 0) begin
+          probe_t result = probe_results[0];
+          if (pending.size() == 0 || packets[pending[0]].t_first > result.t) begin
+            void'(probe_results.pop_front());
+            if (!lost) apply_probe(result);
+            progress = 1;
+          end
+        end
+        if (!progress) break;
+      end
+      settle_versions();
+      retire_egress();
+    endfunction
+
+    // Everything observed so far, decided as of cycle t
+    function void flush(longint t);
+      flush_until = t;
+      advance();
+      apply_definite(t);
+      flush_until = -1;
+    endfunction
+
+    // Branches that cannot be right once the egress has drained
+    function void check_drained();
+      utm_state alive[$];
+      string reason;
+      foreach (branches[b]) begin
+        utm_state st = branches[b];
+        bit ok = 1;
+        for (int q = 0; q < NumQueues && ok; q++) begin
+          for (int i = 0; i < st.queue_list[q].size(); i++) begin
+            int id = st.queue_list[q][i];
+            if (st.status[id] == StAdmitted && !packets[id].seen) begin
+              st.reason = $sformatf("%s was admitted but never left", packets[id].describe());
+              reason = st.reason;
+              ok = 0;
+              break;
+            end
+          end
+        end
+        if (ok) alive.push_back(st);
+      end
+      if (alive.size() == 0) report_divergence(reason);
+      else branches = alive;
+    endfunction
+
+    // Branches whose counters disagree with a register value
+    function bit prune(string name, int q, longint value);
+      utm_state alive[$];
+      string reason;
+      foreach (branches[b]) begin
+        utm_state st = branches[b];
+        longint want;
+        bit ok = 1;
+        case (name)
+          "ENQ": want = st.enqueued[q] & 40'hFF_FFFF_FFFF;
+          "DROP": want = st.dropped[q] & 40'hFF_FFFF_FFFF;
+          "PUSH": want = st.pushed[q] & 40'hFF_FFFF_FFFF;
+          "OCCUPANCY": want = st.occupancy[q];
+          "TOTAL": want = st.total();
+          default: want = value;
+        endcase
+        if (name == "LENGTH_ERRORS")
+          ok = value >= (st.length_errors_min & 32'hFFFF_FFFF) &&
+              value <= (st.length_errors_max & 32'hFFFF_FFFF);
+        else if (name == "CLASS_MISMATCH")
+          ok = value >= (st.mismatch_min & 32'hFFFF_FFFF) && value <= (st.mismatch_max & 32'hFFFF_FFFF);
+        else ok = value == want;
+        if (!ok) begin
+          st.reason = $sformatf("%s of %0d reads %0d, model %0d", name, q, value,
+                                (name == "LENGTH_ERRORS") ? st.length_errors_min :
+                                (name == "CLASS_MISMATCH") ? st.mismatch_min : want);
+          reason = st.reason;
+        end else alive.push_back(st);
+      end
+      if (alive.size() == 0) begin
+        fail(reason);
+        return 0;
+      end
+      branches = alive;
+      return 1;
+    endfunction
+
+    // One read of a counter answers every open outcome that it can tell apart
+    function void ask(probe_t request);
+      foreach (probe_requests[i]) begin
+        if (probe_requests[i].queue == request.queue && probe_requests[i].push == request.push) begin
+          probe_requests[i].after = max2(probe_requests[i].after, request.after);
+          return;
+        end
+      end
+      probe_requests.push_back(request);
+    endfunction
+
+    // Branches whose drop or pushout count of a queue disagrees with a mid-traffic read
+    function void apply_probe(probe_t result);
+      utm_state alive[$];
+      string reason;
+      probes++;
+      hit(result.push ? "mid_traffic_push_read" : "mid_traffic_drop_read");
+      foreach (branches[b]) begin
+        utm_state st = branches[b];
+        longint low = 0;
+        longint high = 0;
+        int run_length[int];
+        if (result.push) begin
+          foreach (packets[i]) begin
+            if (packets[i].epoch != epoch || st.status[i] != StEvicted) continue;
+            if (run_length.exists(st.evicted_by[i])) run_length[st.evicted_by[i]]++;
+            else run_length[st.evicted_by[i]] = 1;
+          end
+        end
+        foreach (packets[i]) begin
+          utm_packet x = packets[i];
+          longint t0;
+          longint t1;
+          if (x.epoch != epoch || !x.decided || x.queue != result.queue) continue;
+          if (result.push) begin
+            utm_packet by;
+            if (st.status[i] != StEvicted) continue;
+            by = packets[st.evicted_by[i]];
+            t0 = by.decide_low;
+            t1 = by.decide_high + 16 + 2 * run_length[st.evicted_by[i]];
+          end else begin
+            if (st.status[i] != StDropped && st.status[i] != StDiscarded) continue;
+            t0 = x.decide_low;
+            t1 = x.decide_high + 16;
+            if (st.status[i] == StDiscarded) t1 = max2(t1, x.t_last + 16);
+          end
+          if (t1 < result.t) low++;
+          if (t0 <= result.t) high++;
+        end
+        if (result.value >= low && result.value <= high) alive.push_back(st);
+        else begin
+          st.reason = $sformatf("%s of queue %0d read %0d at cycle %0d, model between %0d and %0d",
+                                result.push ? "PUSH" : "DROP", result.queue, result.value, result.t,
+                                low, high);
+          reason = st.reason;
+        end
+      end
+      if (alive.size() == 0) report_divergence(reason);
+      else branches = alive;
+    endfunction
+
+    // Write-one-to-clear of ERROR bits
+    function void clear_errors(int mask);
+      foreach (branches[b]) begin
+        if (mask & (1 << ErrorLosslessDrop)) branches[b].lossless_drop = 0;
+        if (mask & (1 << ErrorCommitRefused)) branches[b].commit_refused = 0;
+        if (mask & (1 << ErrorLength)) begin
+          branches[b].length_error_min = 0;
+          branches[b].length_error_max = 0;
+        end
+      end
+    endfunction
+
+    function string summary();
+      return $sformatf(
+          "%0d decisions, %0d with several possible outcomes, %0d forks, at most %0d open, %0d probes",
+          decisions, ambiguous, forks, most_branches, probes);
+    endfunction
+  endclass
+
+endpackage

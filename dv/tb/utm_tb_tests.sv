@@ -1,0 +1,910 @@
+// Top-level tests, selected by name
+package utm_test_pkg;
+  import utm_pkg::*;
+  import utm_tb_pkg::*;
+  import utm_env_pkg::*;
+
+  // Port rates at 450 MHz in bytes per cycle with 16 fraction bits
+  localparam int Rate100M = 1820;
+  localparam int Rate2G5 = 45511;
+  localparam int Rate10G = 182044;
+
+  localparam int AudioQueue = 56;
+  localparam int VideoQueue = 40;
+
+  // Helpers
+  function automatic void check_delivery(utm_env env);
+    int admitted = 0;
+    foreach (env.model.packets[i]) begin
+      utm_packet p = env.model.packets[i];
+      if (p.epoch == env.model.epoch && env.model.branches[0].status[i] == StAdmitted) admitted++;
+    end
+    if (admitted == 0) fail("the model admitted no packet, so the test checks nothing");
+    note($sformatf("%0d packets admitted by the model, %0d left the block", admitted,
+                   env.mac.packets_out));
+  endfunction
+
+  function automatic int mixed_length(utm_env env);
+    int pick = env.rng.range(0, 99);
+    if (pick < 45) return env.rng.range(MinLenBytes, 256);
+    if (pick < 80) return env.rng.range(257, 1518);
+    if (pick < 95) return env.rng.range(1519, 4000);
+    return env.rng.range(4001, MaxLenBytes);
+  endfunction
+
+  function automatic int imix_length(utm_env env);
+    int pick = env.rng.range(0, 99);
+    if (pick < 55) return env.rng.range(MinLenBytes, 128);
+    if (pick < 85) return env.rng.range(129, 700);
+    if (pick < 98) return env.rng.range(701, 1518);
+    return MaxLenBytes;
+  endfunction
+
+  function automatic int queue_of_class(utm_env env, int k);
+    int members[$];
+    for (int q = 0; q < NumQueues; q++) if (env.shadow.queue_class[q] == k) members.push_back(q);
+    if (members.size() == 0) return -1;
+    return members[env.rng.range(0, members.size() - 1)];
+  endfunction
+
+  // Nothing moves once the ingress is done, so the model is exact
+  task automatic settle(utm_env env, int quiet = 200);
+    env.wait_sent();
+    env.cycles(quiet);
+    env.model.flush(cycle);
+  endtask
+
+  task automatic pause_all(utm_env env);
+    env.pause.value = 8'hFF;
+    env.cycles(4);
+  endtask
+
+  task automatic resume_all(utm_env env);
+    env.pause.value = 8'h00;
+  endtask
+
+  // Random traffic on every queue
+  function automatic void random_traffic(utm_env env, int count, int mismatch_percent = 0);
+    for (int i = 0; i < count; i++) begin
+      int q = env.rng.range(0, NumQueues - 1);
+      int k = env.shadow.queue_class[q];
+      if (mismatch_percent > 0 && env.rng.chance(mismatch_percent)) k = (k + 1) % NumClasses;
+      void'(env.packet(q, mixed_length(env), LenOk, k));
+    end
+  endfunction
+
+  // Closed loop source: each listed queue keeps a few packets in the block
+  function automatic bit in_block(utm_env env, utm_packet p);
+    if (p.done || p.aborted) return 0;
+    if (p.decided && env.model.branches[0].status[p.id] != StAdmitted) return 0;
+    return 1;
+  endfunction
+
+  task automatic keep_backlog(utm_env env, int queues[$], int depth, longint until_cycle,
+                              int kind = 0);
+    utm_packet open[NumQueues][$];
+    while (cycle < until_cycle && !env.stop_sources && error_count < error_limit) begin
+      foreach (queues[i]) begin
+        int q = queues[i];
+        utm_packet keep[$];
+        foreach (open[q][j]) if (in_block(env, open[q][j])) keep.push_back(open[q][j]);
+        open[q] = keep;
+        if (open[q].size() < depth) begin
+          int length = (kind == 1) ? MaxLenBytes : (kind == 2) ? imix_length(env) :
+              env.rng.range(MinLenBytes, 512);
+          open[q].push_back(env.packet(q, length));
+        end
+      end
+      env.cycles(4);
+    end
+  endtask
+
+  // Counter reads at random points while traffic runs
+  task automatic random_reads(utm_env env, longint until_cycle, int interval = 2000);
+    while (cycle < until_cycle && error_count < error_limit) begin
+      probe_t request;
+      env.cycles(env.rng.range(interval / 2, interval));
+      request.queue = env.rng.range(0, NumQueues - 1);
+      request.push = env.rng.chance(50);
+      request.after = cycle;
+      env.model.ask(request);
+    end
+  endtask
+
+  task automatic smoke(utm_env env);
+    env.watchdog = 60_000;
+    env.reset();
+    for (int i = 0; i < 12; i++) void'(env.packet(9, env.random_length(MinLenBytes, 1518)));
+    env.wait_drained();
+    check_delivery(env);
+    env.check_registers();
+  endtask
+
+  // Random traffic with TREADY backpressure and an overloaded buffer
+  task automatic random_backpressure(utm_env env);
+    env.watchdog = 3_000_000;
+    env.reset();
+    env.ingress.gap_percent = 15;
+    env.mac.ready_percent = 55;
+    random_traffic(env, 1500, 2);
+    fork
+      random_reads(env, cycle + 120_000);
+    join_none
+    env.wait_drained(300);
+    wait fork;
+    check_delivery(env);
+    env.check_registers();
+  endtask
+
+  // Every kind of length error among good packets of the same queues
+  task automatic length_errors(utm_env env);
+    utm_config cfg;
+    int value;
+    length_error_e kinds[5] = '{LenShort, LenLong, LenLastEarly, LenLastLate, LenBadKeep};
+    env.watchdog = 400_000;
+    env.reset();
+    cfg = env.shadow.copy();
+    cfg.irq_enable = 1 << ErrorLength;
+    env.configure(cfg);
+    env.mac.ready_percent = 70;
+    for (int round = 0; round < 6; round++) begin
+      foreach (kinds[i]) begin
+        int q = env.rng.range(0, 47);
+        int length;
+        void'(env.packet(q, mixed_length(env)));
+        case (kinds[i])
+          LenShort: length = (round % 2) ? env.rng.range(1, MinLenBytes - 1) : MinLenBytes - 1;
+          LenLong: length = (round % 2) ? env.rng.range(MaxLenBytes + 1, 16383) : MaxLenBytes + 1;
+          LenLastEarly, LenLastLate: length = (round % 3 == 0) ? MinLenBytes : mixed_length(env);
+          default: length = mixed_length(env);
+        endcase
+        void'(env.packet(q, length, kinds[i]));
+        void'(env.packet(q, mixed_length(env)));
+      end
+    end
+    env.wait_drained();
+    check_delivery(env);
+    env.check_registers();
+    if (env.ctrl.irq !== 1'b1) fail("irq is low after length errors with LENGTH_ERROR enabled");
+
+    // Clear the sticky bit
+    env.write(RegError, 1 << ErrorLength);
+    env.model.clear_errors(1 << ErrorLength);
+    env.read(RegError, value);
+    if (value & (1 << ErrorLength)) fail("ERROR.LENGTH_ERROR stays set after a write of one");
+    env.cycles(2);
+    if (env.ctrl.irq !== 1'b0) fail("irq stays high after the error bit was cleared");
+    void'(env.packet(3, 200));
+    env.wait_drained();
+    env.check_registers();
+  endtask
+
+  // Fill past every pool with the egress paused, drain, then fill again
+  task automatic full_buffer(utm_env env);
+    env.watchdog = 3_000_000;
+    env.reset();
+    pause_all(env);
+    random_traffic(env, 2200);
+    settle(env);
+    env.check_registers(0);
+    note($sformatf("full buffer holds %0d cells", env.model.branches[0].total()));
+    if (env.model.covered("drop_reason_4") == 0) fail("the fill never reached a threshold");
+
+    resume_all(env);
+    env.wait_drained(300);
+    env.check_registers();
+
+    // The pools are whole again after the drain
+    pause_all(env);
+    for (int k = 0; k < NumClasses; k++) begin
+      for (int i = 0; i < 40; i++) begin
+        int q = queue_of_class(env, k);
+        void'(env.packet(q, (k == 7) ? 2560 : MaxLenBytes));
+      end
+    end
+    random_traffic(env, 300);
+    settle(env);
+    env.check_registers(0);
+    for (int k = 0; k < NumClasses; k++) begin
+      if (env.model.branches[0].occupancy[k] < env.shadow.klass[k].reserve)
+        fail($sformatf("class %0d holds %0d cells after the refill, under its reserve %0d", k,
+                       env.model.branches[0].occupancy[k], env.shadow.klass[k].reserve));
+    end
+    resume_all(env);
+    env.wait_drained(300);
+    check_delivery(env);
+    env.check_registers();
+  endtask
+
+  // Queues of one packet, and a link meeting the pop of the only packet
+  task automatic one_packet_queues(utm_env env);
+    int order[$];
+    env.watchdog = 1_500_000;
+    env.reset();
+    for (int round = 0; round < 3; round++) begin
+      order.delete();
+      for (int q = 0; q < NumQueues; q++) order.push_back(q);
+      order.shuffle();
+      foreach (order[i]) begin
+        utm_packet p = env.packet(order[i], mixed_length(env));
+        p.gap_before = env.rng.range(0, 40);
+      end
+      env.wait_drained();
+    end
+    for (int i = 0; i < 150; i++) begin
+      longint out_before = env.mac.packets_out;
+      utm_packet p = env.packet(21, env.rng.range(MinLenBytes, 300));
+      p.gap_before = env.rng.range(0, 12);
+      while (env.mac.packets_out == out_before && !env.mac.presented) env.cycles(1);
+      env.cycles(env.rng.range(0, 6));
+    end
+    env.wait_drained();
+    check_delivery(env);
+    env.check_registers();
+  endtask
+
+  // Shortest and longest packets and every last-beat fill
+  task automatic packet_sizes(utm_env env);
+    int lengths[$];
+    env.watchdog = 1_500_000;
+    env.reset();
+    env.mac.ready_percent = 80;
+    for (int length = MinLenBytes; length <= MinLenBytes + 2 * BeatBytes; length++) lengths.push_back(length);
+    for (int length = CellBytes - 8; length <= CellBytes + 8; length++) lengths.push_back(length);
+    for (int length = MaxLenBytes - 2 * BeatBytes; length <= MaxLenBytes; length++) lengths.push_back(length);
+    lengths.push_back(1500);
+    lengths.push_back(1518);
+    lengths.shuffle();
+    foreach (lengths[i]) void'(env.packet(env.rng.range(0, 55), lengths[i]));
+    env.wait_drained();
+    check_delivery(env);
+    env.check_registers();
+  endtask
+
+  // Reset in mid-traffic, then an access on every port in the first cycle after it
+  task automatic reset_traffic(utm_env env);
+    env.watchdog = 2_000_000;
+    env.ingress.drive_in_reset = 1;
+    env.reset();
+    env.mac.ready_percent = 70;
+    for (int round = 0; round < 4; round++) begin
+      random_traffic(env, 150);
+      env.cycles(env.rng.range(1500, 5000));
+      if (round == 3) break;
+      env.reset(round + 2, 1);
+      if (!env.first_cycle_ok) fail("an access in the first cycle after reset went wrong");
+    end
+    env.wait_drained();
+    check_delivery(env);
+    env.check_registers();
+  endtask
+
+  // Started from a random state of every flop and RAM
+  task automatic random_init(utm_env env);
+    int value;
+    env.watchdog = 1_000_000;
+    env.reset(2);
+    env.read(RegStatus, value);
+    if (value != 0) fail($sformatf("STATUS reads %h after reset", value));
+    env.read(RegPortCtrl, value);
+    if (value != 'h0004_1400) fail($sformatf("PORT_CTRL reads %h after reset", value));
+    env.check_registers();
+    env.mac.ready_percent = 75;
+    random_traffic(env, 400);
+    env.wait_drained();
+    check_delivery(env);
+    env.check_registers();
+  endtask
+
+  // A new queue-to-class map committed while packets arrive and leave
+  task automatic map_rewrite(utm_env env);
+    utm_config cfg;
+    env.watchdog = 2_000_000;
+    env.reset();
+    env.ingress.gap_percent = 40;
+    env.mac.ready_percent = 70;
+    random_traffic(env, 250);
+    fork
+      random_reads(env, cycle + 20_000);
+    join_none
+    env.cycles(3000);
+    cfg = env.shadow.copy();
+    for (int q = 0; q < 8; q++) cfg.queue_class[q] = 2;
+    for (int q = 8; q < 16; q++) cfg.queue_class[q] = 0;
+    for (int q = 40; q < 44; q++) cfg.queue_class[q] = 4;
+    cfg.queue_class[30] = 6;
+    cfg.queue_class[50] = 1;
+    env.configure(cfg);
+    random_traffic(env, 250);
+    env.cycles(2000);
+
+    // Second map with the egress paused, checked while packets wait
+    pause_all(env);
+    cfg = env.shadow.copy();
+    for (int q = 0; q < 8; q++) cfg.queue_class[q] = 3;
+    cfg.queue_class[20] = 0;
+    random_traffic(env, 150);
+    env.cycles(500);
+    env.configure(cfg);
+    random_traffic(env, 100);
+    settle(env);
+    env.check_registers(0);
+    resume_all(env);
+    env.wait_drained();
+    check_delivery(env);
+    env.check_registers();
+    env.require_cover("class_moved_at_egress", 0);
+  endtask
+
+  // Video evicts lower classes from the tails of their queues
+  task automatic pushout(utm_env env);
+    env.watchdog = 2_000_000;
+    env.reset();
+    pause_all(env);
+    for (int i = 0; i < 900; i++) void'(env.packet(env.rng.range(0, 39), env.rng.range(MinLenBytes, 1518)));
+    for (int i = 0; i < 400; i++) void'(env.packet(env.rng.range(40, 47), mixed_length(env)));
+    settle(env);
+    env.check_registers(0);
+    env.require_cover("pushout");
+    env.require_cover("pushout_several");
+    env.require_cover("drop_reason_3");
+    resume_all(env);
+    env.wait_drained();
+    check_delivery(env);
+    env.check_registers();
+  endtask
+
+  // Buffer with no shared space left, so every video arrival must evict
+  task automatic fill_for_pushout(utm_env env, int lower_length);
+    for (int i = 0; i < 700; i++) void'(env.packet(env.rng.range(0, 7), lower_length));
+    settle(env, 100);
+    while (free_now(env) > 0) begin
+      void'(env.packet(VideoQueue + env.rng.range(0, 7), MinLenBytes));
+      if (env.ingress.waiting.size() > 64) settle(env, 50);
+    end
+    settle(env, 100);
+  endtask
+
+  function automatic int free_now(utm_env env);
+    utm_state st = env.model.branches[0];
+    int f = NumCells;
+    for (int k = 0; k < NumClasses; k++) begin
+      int floor = env.shadow.klass[k].reserve + (env.shadow.klass[k].lossless ? env.shadow.klass[k].headroom : 0);
+      f -= (st.occupancy[k] > floor) ? st.occupancy[k] : floor;
+    end
+    foreach (env.ingress.waiting[i]) f -= env.ingress.waiting[i].cells();
+    return f;
+  endfunction
+
+  // A lower-class packet still being written when a video arrival needs room
+  task automatic pushout_tail_arriving(utm_env env);
+    env.watchdog = 2_000_000;
+    env.reset();
+    pause_all(env);
+    fill_for_pushout(env, MinLenBytes);
+    for (int i = 0; i < 48; i++) begin
+      utm_packet lower = env.packet(env.rng.range(0, 7), env.rng.range(MinLenBytes, 300));
+      utm_packet video = env.packet(VideoQueue + env.rng.range(0, 7), env.rng.range(MinLenBytes, 400));
+      video.gap_before = i % 24;
+      settle(env, 80);
+      env.check_registers(0);
+    end
+    env.require_cover("pushout_decision_with_link_pending");
+    resume_all(env);
+    env.wait_drained();
+    env.check_registers();
+  endtask
+
+  // An arrival larger than everything evictable is dropped and evicts nothing
+  task automatic pushout_too_large(utm_env env);
+    env.watchdog = 1_000_000;
+    env.reset();
+    pause_all(env);
+    fill_for_pushout(env, 3 * CellBytes);
+    for (int i = 0; i < 30; i++) void'(env.packet(env.rng.range(40, 47), MaxLenBytes));
+    for (int i = 0; i < 30; i++) void'(env.packet(env.rng.range(40, 47), 1500));
+    for (int i = 0; i < 10; i++) void'(env.packet(env.rng.range(40, 47), MaxLenBytes));
+    settle(env);
+    env.check_registers(0);
+    env.require_cover("drop_reason_3");
+    env.require_cover("pushout");
+    resume_all(env);
+    env.wait_drained();
+    env.check_registers();
+  endtask
+
+  // Audio held by the link partner while its reserve fills; the source honours XOFF
+  task automatic audio_pause_full(utm_env env);
+    int drops;
+    env.watchdog = 1_500_000;
+    env.reset();
+    env.ingress.xoff_delay = 900;
+    env.pause.value = 8'h80;
+    for (int i = 0; i < 360; i++) begin
+      void'(env.packet(AudioQueue + env.rng.range(0, 7), 372));
+      if (i % 3 == 0) void'(env.packet(env.rng.range(0, 39), env.rng.range(MinLenBytes, 1518)));
+    end
+    env.cycles(40_000);
+    if (!env.saw_xoff[7]) fail("pause_tx[7] never rose while audio was held");
+    env.wait_blocked();
+    env.model.flush(cycle);
+    env.check_registers(0);
+    resume_all(env);
+    env.wait_drained();
+    env.check_registers();
+    drops = 0;
+    for (int q = AudioQueue; q < AudioQueue + 8; q++) drops += int'(env.model.branches[0].dropped[q]);
+    if (drops != 0) fail($sformatf("%0d audio packets were dropped", drops));
+  endtask
+
+  // No audio drop at a port rate, with video filling the rest of the buffer
+  task automatic audio_no_drop(utm_env env, int rate, int lookahead);
+    utm_config cfg;
+    int drops;
+    longint end_cycle;
+    env.watchdog = 3_000_000;
+    env.reset();
+    cfg = env.shadow.copy();
+    cfg.lookahead = lookahead;
+    env.configure(cfg);
+    env.mac.set_rate(rate);
+    env.ingress.xoff_delay = 900;
+
+    // Above 100 Mb/s the link partner holds the lower classes during the bursts,
+    // because the model cannot follow video pushout against releases at those rates
+    if (rate > Rate100M) env.pause.value = 8'h7F;
+    for (int i = 0; i < 600; i++) void'(env.packet(env.rng.range(0, 39), env.rng.range(MinLenBytes, 1518)));
+    for (int i = 0; i < 700; i++) void'(env.packet(env.rng.range(40, 47), mixed_length(env)));
+    for (int burst = 0; burst < 6; burst++) begin
+      for (int i = 0; i < 120; i++) begin
+        utm_packet p = env.packet(AudioQueue + env.rng.range(0, 7), env.rng.range(300, 400));
+        if (i == 0) p.gap_before = 2000;
+      end
+      for (int i = 0; i < 100; i++) void'(env.packet(env.rng.range(40, 47), mixed_length(env)));
+    end
+    end_cycle = cycle + ((rate < Rate2G5) ? 400_000 : 300_000);
+    while (cycle < end_cycle && !env.ingress.idle()) env.cycles(100);
+    env.ingress.waiting.delete();
+    while (env.ingress.current != null) env.cycles(1);
+    pause_all(env);
+    env.mac.set_rate(0);
+    env.cycles(2000);
+    env.model.flush(cycle);
+    env.check_registers(0);
+    if (!env.saw_xoff[7]) fail("audio never reached XOFF, so the test shows nothing");
+    drops = 0;
+    for (int q = AudioQueue; q < AudioQueue + 8; q++) drops += int'(env.model.branches[0].dropped[q]);
+    if (drops != 0) fail($sformatf("%0d audio packets were dropped", drops));
+    note($sformatf("audio peak occupancy %0d cells of %0d", env.model.branches[0].peak[7],
+                   env.shadow.klass[7].reserve + env.shadow.klass[7].headroom));
+  endtask
+
+  // Audio latency behind jumbo packets at a port rate
+  task automatic audio_latency(utm_env env, int rate, int lookahead, int samples);
+    utm_config cfg;
+    longint serial = (longint'(MaxLenBytes) << 16) / rate;
+    longint limit = serial + 100;
+    longint worst = 0;
+    int lower[$];
+    env.watchdog = 200_000 + (samples + 1) * (serial + 2000) * 2;
+    env.reset();
+    cfg = env.shadow.copy();
+    cfg.port_shaped = 1;
+    cfg.port_rate = rate;
+    cfg.port_burst = 0;
+    cfg.lookahead = lookahead;
+    env.configure(cfg);
+    env.mac.set_rate(rate);
+    for (int q = 0; q < 40; q += 9) lower.push_back(q);
+    fork
+      keep_backlog(env, lower, 2, Never, 1);
+    join_none
+    env.cycles(int'(min2(serial * 2, 20_000)));
+    for (int i = 0; i < samples; i++) begin
+      utm_packet p;
+      env.cycles(env.rng.range(0, int'(serial)));
+      p = env.packet(AudioQueue + (i % 8), env.rng.range(MinLenBytes, 372));
+      while (!p.seen && error_count < error_limit) env.cycles(1);
+      while (!p.done && error_count < error_limit) env.cycles(1);
+      if (p.t_present - p.t_last > worst) worst = p.t_present - p.t_last;
+      if (p.t_present - p.t_last > limit)
+        fail($sformatf("%s waited %0d cycles, over the target of %0d", p.describe(),
+                       p.t_present - p.t_last, limit));
+    end
+    note($sformatf("audio latency: worst %0d cycles, target %0d, margin %0d", worst, limit,
+                   limit - worst));
+    env.stop_sources = 1;
+    wait fork;
+    pause_all(env);
+    env.mac.set_rate(0);
+    env.wait_blocked();
+    settle(env);
+    env.check_registers(0);
+  endtask
+
+  // 64-byte video every four cycles, each evicting one 64-byte packet
+  task automatic video_storm(utm_env env);
+    utm_packet storm[$];
+    longint first = -1;
+    longint last = -1;
+    int evicting = 0;
+    real per_arrival;
+    env.watchdog = 1_000_000;
+    env.reset();
+    pause_all(env);
+    fill_for_pushout(env, MinLenBytes);
+    for (int i = 0; i < 300; i++) storm.push_back(env.packet(VideoQueue + (i % 8), MinLenBytes));
+    settle(env);
+    foreach (storm[i]) begin
+      if (storm[i].outcomes == 1 && storm[i].admitted && storm[i].victim_count == 1) begin
+        if (first < 0) first = storm[i].t_first;
+        last = storm[i].t_first;
+        evicting++;
+      end
+    end
+    if (evicting < 100) fail($sformatf("only %0d storm arrivals evicted one packet each", evicting));
+    else begin
+      per_arrival = real'(last - first) / real'(evicting - 1);
+      note($sformatf("video storm: %0d arrivals each evicting one packet, %.2f cycles per arrival",
+                     evicting, per_arrival));
+      if (per_arrival > 4.0) fail($sformatf("video storm takes %.2f cycles per arrival", per_arrival));
+    end
+    env.check_registers(0);
+    resume_all(env);
+    env.wait_drained();
+    env.check_registers();
+  endtask
+
+  // 10 Gb/s egress kept full with mixed sizes and a quantum under the longest packet
+  task automatic utilization(utm_env env);
+    utm_config cfg;
+    int classes[$];
+    real used;
+    env.watchdog = 1_500_000;
+    env.reset();
+    cfg = env.shadow.copy();
+    for (int k = 0; k < 5; k++) cfg.klass[k].quantum = 1500;
+    for (int q = 0; q < 40; q++) cfg.queue_quantum[q] = 1500;
+    env.configure(cfg);
+    env.mac.set_rate(Rate10G);
+    for (int q = 0; q < 40; q += 3) classes.push_back(q);
+    fork
+      keep_backlog(env, classes, 3, cycle + 450_000, 2);
+    join_none
+    env.cycles(20_000);
+    env.mac.drained = 0;
+    env.mac.measured_cycles = 0;
+    env.mac.measuring = 1;
+    env.cycles(400_000);
+    env.mac.measuring = 0;
+    used = env.mac.utilization();
+    note($sformatf("egress utilization at 10 Gb/s: %.4f over %0d cycles", used, env.mac.measured_cycles));
+    if (used < 0.99) fail($sformatf("utilization %.4f is under 0.99", used));
+    wait fork;
+    env.mac.set_rate(0);
+    env.wait_drained();
+    env.check_registers();
+  endtask
+
+  // DWRR shares of classes and of queues within a class over 10,000 packets
+  task automatic dwrr_shares(utm_env env);
+    utm_config cfg;
+    int members[$];
+    int weights[4] = '{1000, 2000, 3000, 4000};
+    real total;
+    real class_total;
+    longint packets;
+    env.watchdog = 3_000_000;
+    env.reset();
+    cfg = env.shadow.copy();
+    for (int k = 0; k < 4; k++) cfg.klass[k].quantum = weights[k];
+    cfg.queue_quantum[1] = 1000;
+    cfg.queue_quantum[2] = 3000;
+    env.configure(cfg);
+    env.mac.ready_percent = 70;
+    members = '{1, 2, 9, 10, 17, 18, 25, 26};
+    fork
+      keep_backlog(env, members, 6, Never);
+    join_none
+    env.cycles(20_000);
+    env.model.measure = 1;
+    while (packets < 10_000 && error_count < error_limit) begin
+      env.cycles(1000);
+      packets = 0;
+      for (int k = 0; k < 4; k++) packets += env.model.class_packets[k];
+    end
+    env.model.measure = 0;
+    total = 0;
+    for (int k = 0; k < 4; k++) total += real'(env.model.class_bytes[k]);
+    for (int k = 0; k < 4; k++) begin
+      real share = real'(env.model.class_bytes[k]) / total;
+      real want = real'(weights[k]) / 10000.0;
+      note($sformatf("class %0d: %.4f of the bytes, configured %.4f", k, share, want));
+      if (share < want * 0.98 || share > want * 1.02)
+        fail($sformatf("class %0d share %.4f is not within 2%% of %.4f", k, share, want));
+    end
+    // Within a class the bound is one longest packet plus one quantum
+    class_total = real'(env.model.queue_bytes[1] + env.model.queue_bytes[2]);
+    begin
+      real share = real'(env.model.queue_bytes[1]) / class_total;
+      real error = real'(env.model.queue_bytes[1]) - 0.25 * class_total;
+      note($sformatf("queue 1: %.4f of class 0, configured 0.2500, off by %.0f bytes", share, error));
+      if (error > real'(MaxLenBytes + 1000) || -error > real'(MaxLenBytes + 1000))
+        fail($sformatf("queue 1 is %.0f bytes off its share", error));
+    end
+    env.stop_sources = 1;
+    env.cycles(100);
+    env.wait_drained();
+    env.check_registers();
+  endtask
+
+  // A 100 Mb/s class shaper against jumbo packets, with a quantum under one packet
+  task automatic shaper_jumbo(utm_env env);
+    utm_config cfg;
+    int shaped[$];
+    int others[$];
+    longint window;
+    real rate_bytes;
+    real bound;
+    env.watchdog = 3_000_000;
+    env.reset();
+    cfg = env.shadow.copy();
+    cfg.klass[2].shaped = 1;
+    cfg.klass[2].rate = Rate100M;
+    cfg.klass[2].burst = MaxLenBytes;
+    for (int k = 0; k < 5; k++) cfg.klass[k].quantum = 1500;
+    env.configure(cfg);
+    shaped = '{16, 17};
+    others = '{1, 9, 25};
+    fork
+      keep_backlog(env, shaped, 2, cycle + 710_000, 1);
+      keep_backlog(env, others, 4, cycle + 710_000);
+    join_none
+    env.cycles(5000);
+    env.model.measure = 1;
+    window = cycle;
+    env.cycles(700_000);
+    env.model.measure = 0;
+    window = cycle - window;
+    rate_bytes = real'(Rate100M) / 65536.0 * real'(window);
+    bound = rate_bytes + real'(MaxLenBytes) + 2.0 * real'(MaxLenBytes + cfg.overhead);
+    note($sformatf("shaped class sent %0d bytes in %0d cycles, the rate allows %.0f",
+                   env.model.class_bytes[2], window, rate_bytes));
+    if (real'(env.model.class_bytes[2]) > bound)
+      fail($sformatf("shaped class sent %0d bytes, over %.0f", env.model.class_bytes[2], bound));
+    if (real'(env.model.class_bytes[2]) < rate_bytes - 2.0 * real'(MaxLenBytes + cfg.overhead))
+      fail($sformatf("shaped class sent only %0d bytes", env.model.class_bytes[2]));
+    if (env.model.class_bytes[0] + env.model.class_bytes[1] + env.model.class_bytes[3] == 0)
+      fail("the other classes sent nothing");
+    wait fork;
+    cfg.klass[2].shaped = 0;
+    env.configure(cfg);
+    env.wait_drained();
+    env.check_registers();
+  endtask
+
+  // A one-packet lower-class queue becomes eligible around the cycle of a
+  // pushout decision that needs exactly that packet
+  task automatic pop_at_pushout(utm_env env);
+    env.watchdog = 1_500_000;
+    for (int offset = -12; offset <= 12; offset++) begin
+      utm_config cfg;
+      utm_packet lower;
+      utm_packet video;
+      env.reset();
+      cfg = env.shadow.copy();
+      cfg.klass[0].reserve = 900;
+      cfg.klass[1].reserve = 0;
+      env.configure(cfg);
+      pause_all(env);
+      lower = env.packet(8, CellBytes * 2);
+      while (free_now(env) > 0) begin
+        void'(env.packet(VideoQueue + env.rng.range(0, 7), (free_now(env) >= 4) ? CellBytes * 4 : MinLenBytes));
+        if (env.ingress.waiting.size() > 8) settle(env, 50);
+      end
+      settle(env, 100);
+      if (free_now(env) != 0) fail($sformatf("the fill left %0d cells of shared space", free_now(env)));
+      video = env.packet(VideoQueue, CellBytes * 2);
+      video.gap_before = 20;
+      fork
+        begin
+          env.cycles(21 + offset);
+          env.pause.value = 8'hFD;
+        end
+      join_none
+      settle(env, 200);
+      env.check_registers(0);
+      pause_all(env);
+      resume_all(env);
+      env.wait_drained();
+      env.check_registers();
+    end
+    env.require_cover("pushout_decision_with_pop_pending");
+  endtask
+
+  // Pools that claim more than the buffer: headroom under the occupancy, and a
+  // full queue moved into the lossless class
+  task automatic overclaim(utm_env env);
+    utm_config cfg;
+    env.watchdog = 1_500_000;
+    env.reset();
+    pause_all(env);
+    for (int i = 0; i < 90; i++) void'(env.packet(AudioQueue + (i % 8), 1000));
+    settle(env);
+    cfg = env.shadow.copy();
+    cfg.klass[7].headroom = 50;
+    env.configure(cfg);
+    for (int i = 0; i < 10; i++) void'(env.packet(AudioQueue, 372));
+    for (int i = 0; i < 300; i++) void'(env.packet(env.rng.range(0, 47), mixed_length(env)));
+    settle(env);
+    env.check_registers(0);
+    for (int i = 0; i < 60; i++) void'(env.packet(3, 1500));
+    settle(env);
+    cfg = env.shadow.copy();
+    cfg.klass[7].headroom = 320;
+    cfg.queue_class[3] = 7;
+    env.configure(cfg);
+    for (int i = 0; i < 20; i++) void'(env.packet(AudioQueue + (i % 8), 372));
+    for (int i = 0; i < 200; i++) void'(env.packet(env.rng.range(0, 47), mixed_length(env)));
+    settle(env);
+    env.check_registers(0);
+    env.require_cover("drop_reason_2");
+    resume_all(env);
+    env.wait_drained();
+    check_delivery(env);
+    env.check_registers();
+  endtask
+
+  // Register reset values and access rules
+  task automatic registers(utm_env env);
+    int value;
+    env.watchdog = 200_000;
+    env.reset();
+    env.read(RegId, value);
+    if (value != IdValue) fail($sformatf("ID reads %h", value));
+    env.read(RegPortCtrl, value);
+    if (value != 'h0004_1400) fail($sformatf("PORT_CTRL reads %h", value));
+    env.read(RegPortRate, value);
+    if (value != 'h100000) fail($sformatf("PORT_RATE reads %h", value));
+    env.read(RegPortBurst, value);
+    if (value != 0) fail($sformatf("PORT_BURST reads %h", value));
+    for (int k = 0; k < NumClasses; k++) begin
+      utm_config reset_values = new();
+      env.read(env.class_address(k, RegClassMode), value);
+      if (value != reset_values.mode_word(k)) fail($sformatf("class %0d MODE reads %h", k, value));
+      env.read(env.class_address(k, RegClassReserve), value);
+      if (value != reset_values.klass[k].reserve) fail($sformatf("class %0d RESERVE reads %h", k, value));
+      env.read(env.class_address(k, RegClassHeadroom), value);
+      if (value != reset_values.klass[k].headroom) fail($sformatf("class %0d HEADROOM reads %h", k, value));
+      env.read(env.class_address(k, RegClassXoff), value);
+      if (value != reset_values.xoff_word(k)) fail($sformatf("class %0d XOFF reads %h", k, value));
+      env.read(env.class_address(k, RegClassQuantum), value);
+      if (value != 2048) fail($sformatf("class %0d QUANTUM reads %h", k, value));
+      env.read(env.class_address(k, RegClassRate), value);
+      if (value != 'h100000) fail($sformatf("class %0d RATE reads %h", k, value));
+      env.read(env.class_address(k, RegClassBurst), value);
+      if (value != 16384) fail($sformatf("class %0d BURST reads %h", k, value));
+    end
+    for (int q = 0; q < NumQueues; q++) begin
+      env.read(RegQueueBase + 4 * q, value);
+      if (value != ((q >> 3) | (2048 << 16))) fail($sformatf("queue %0d config reads %h", q, value));
+    end
+
+    // Access rules
+    env.write(RegId, 0, 1);
+    env.read(RegId, value);
+    if (value != IdValue) fail("a write to ID changed it");
+    env.write(RegTotalOccupancy, 5, 1);
+    env.read('h034, value, 1);
+    env.write('h0FC, 1, 1);
+    env.read(RegCommit, value);
+    if (value != 0) fail($sformatf("COMMIT reads %h", value));
+    env.read(RegHwmClear, value);
+    if (value != 0) fail($sformatf("HWM_CLEAR reads %h", value));
+    env.write(env.class_address(3, RegClassReserve), 'h12345678, 0, 4'b0001);
+    env.read(env.class_address(3, RegClassReserve), value);
+    if (value != 'h78) fail($sformatf("a byte write of RESERVE reads back %h", value));
+    env.write(env.class_address(3, RegClassReserve), 'hFFFF_FFFF);
+    env.read(env.class_address(3, RegClassReserve), value);
+    if (value != 'hFFF) fail($sformatf("RESERVE keeps reserved bits: %h", value));
+    env.write(env.class_address(3, RegClassReserve), 32);
+    env.write(RegIrqEnable, 'hFFFF_FFFF);
+    env.read(RegIrqEnable, value);
+    if (value != 7) fail($sformatf("IRQ_ENABLE reads %h", value));
+    env.write(RegIrqEnable, 0);
+    env.shadow.klass[3].reserve = 32;
+
+    // A commit whose reserves do not fit is refused
+    begin
+      utm_config cfg = env.shadow.copy();
+      cfg.klass[0].reserve = 1500;
+      env.configure(cfg, 1);
+      env.read(RegError, value);
+      if (!(value & (1 << ErrorCommitRefused))) fail("COMMIT_REFUSED is not set");
+      env.write(RegError, 1 << ErrorCommitRefused);
+      env.model.clear_errors(1 << ErrorCommitRefused);
+      cfg.klass[0].reserve = 32;
+      env.configure(cfg);
+    end
+    void'(env.packet(5, 100));
+    env.wait_drained();
+    env.check_registers();
+  endtask
+
+  string names[$] = '{
+      "smoke",
+      "random_backpressure",
+      "length_errors",
+      "full_buffer",
+      "one_packet_queues",
+      "packet_sizes",
+      "reset_traffic",
+      "random_init",
+      "map_rewrite",
+      "pushout",
+      "pushout_tail_arriving",
+      "pushout_too_large",
+      "audio_pause_full",
+      "audio_no_drop_100m",
+      "audio_no_drop_2g5",
+      "audio_no_drop_10g",
+      "audio_latency_100m",
+      "audio_latency_2g5",
+      "audio_latency_10g",
+      "video_storm",
+      "utilization_10g",
+      "dwrr_shares",
+      "shaper_jumbo",
+      "registers",
+      "pop_at_pushout",
+      "overclaim"
+  };
+
+  function automatic bit known_test(string name);
+    foreach (names[i]) if (names[i] == name) return 1;
+    return 0;
+  endfunction
+
+  // Fixed seed of each test, from its name
+  function automatic longint unsigned test_seed(string name);
+    longint unsigned hash = 64'hCBF2_9CE4_8422_2325;
+    for (int i = 0; i < name.len(); i++) begin
+      hash ^= longint'(name[i]);
+      hash *= 64'h0000_0100_0000_01B3;
+    end
+    return hash;
+  endfunction
+
+  task automatic run_test(utm_env env, string name);
+    case (name)
+      "smoke": smoke(env);
+      "random_backpressure": random_backpressure(env);
+      "length_errors": length_errors(env);
+      "full_buffer": full_buffer(env);
+      "one_packet_queues": one_packet_queues(env);
+      "packet_sizes": packet_sizes(env);
+      "reset_traffic": reset_traffic(env);
+      "random_init": random_init(env);
+      "map_rewrite": map_rewrite(env);
+      "pushout": pushout(env);
+      "pushout_tail_arriving": pushout_tail_arriving(env);
+      "pushout_too_large": pushout_too_large(env);
+      "audio_pause_full": audio_pause_full(env);
+      "audio_no_drop_100m": audio_no_drop(env, Rate100M, 0);
+      "audio_no_drop_2g5": audio_no_drop(env, Rate2G5, 2);
+      "audio_no_drop_10g": audio_no_drop(env, Rate10G, 4);
+      "audio_latency_100m": audio_latency(env, Rate100M, 0, 2);
+      "audio_latency_2g5": audio_latency(env, Rate2G5, 2, 8);
+      "audio_latency_10g": audio_latency(env, Rate10G, 4, 16);
+      "video_storm": video_storm(env);
+      "utilization_10g": utilization(env);
+      "dwrr_shares": dwrr_shares(env);
+      "shaper_jumbo": shaper_jumbo(env);
+      "registers": registers(env);
+      "pop_at_pushout": pop_at_pushout(env);
+      "overclaim": overclaim(env);
+      default: fail($sformatf("no test named %s", name));
+    endcase
+  endtask
+
+endpackage
