@@ -9,7 +9,7 @@ import sys
 from table import ROOT, TABLE, Row, read_table, write_table
 
 CONTROL_WORDS = {"valid", "ready", "state", "enable", "en", "hold", "done"}
-LVALUE = re.compile(r"[A-Za-z_][\w.]*(?:\[[^\[\]]*\])*\s*$")
+LVALUE = re.compile(r"[A-Za-z_]\w*(?:\[[^\[\]]*\]|\.\w+)*\s*$")
 OPERAND = r"(?:[A-Za-z_][\w.]*(?:\[[^\[\]]*\])*|\d+(?:'[bdh][\da-fA-F_]+)?)"
 
 # Declarations and loop headers take no fault, since a flipped loop bound hangs elaboration
