@@ -1,0 +1,1523 @@
+// Unit testbench of the buffer manager and the queue manager
+
+module tb;
+  import utm_pkg::*;
+  import qmgr_tb_pkg::*;
+
+  localparam int unsigned Seed = 32'h5eed_0001;
+  localparam int unsigned CycleLimit = 400_000;
+  localparam int unsigned OutcomeLatency = 6;
+  localparam int unsigned FreeLatency = 32;
+  localparam int SlackLow = -2;
+  localparam int SlackHigh = 12;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  utm_cell_if cells ();
+  utm_linkrd_if linkrd ();
+  utm_splice_if discard_splice ();
+  utm_splice_if release_splice ();
+  utm_splice_if pushout_splice ();
+  utm_qlink_if qlink ();
+  utm_pop_if pop ();
+  utm_unlink_if unlink ();
+  utm_pkt_if pkt ();
+  utm_class_if cls ();
+  utm_qstate_if qstate ();
+
+  qmgr_unit u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cells         (cells),
+      .linkrd        (linkrd),
+      .discard_splice(discard_splice),
+      .release_splice(release_splice),
+      .pushout_splice(pushout_splice),
+      .qlink         (qlink),
+      .pop           (pop),
+      .unlink        (unlink),
+      .pkt           (pkt),
+      .cls           (cls.user),
+      .qstate        (qstate)
+  );
+
+  Rng rng = new(Seed);
+  QueueModel queues = new();
+  CellModel owner = new();
+
+  // Cycle watchdog
+  int unsigned cycle_count = 0;
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (cycle_count > CycleLimit) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle_count);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Handshakes of the last driven cycle
+  typedef struct {
+    bit    reset;
+    bit    take;
+    cell_t take_cell;
+    bit    chain;
+    cell_t chain_cell;
+    cell_t chain_next;
+    bit    open;
+    cell_t open_first;
+    bit    link;
+    int    link_queue;
+    cell_t link_first;
+    cell_t link_last;
+    len_t  link_length;
+    bit    link_held;
+    bit    pop;
+    int    pop_queue;
+    bit    unlink;
+    int    unlink_queue;
+    cell_t unlink_victim;
+    bit    splice[3];
+    cell_t splice_first[3];
+    cell_t splice_last[3];
+    bit    read;
+    cell_t read_cell;
+    bit    released;
+    cell_t released_first;
+    bit    slack_active;
+    int    slack_class;
+  } capture_t;
+
+  capture_t seen;
+
+  // Expected outcomes in issue order
+  Expectation link_expect[$];
+  Expectation pop_expect[$];
+  Expectation unlink_expect[$];
+
+  // Admission stand-in
+  class_t queue_class[NumQueues];
+  logic [NumClasses-1:0] link_hold;
+  bit slack_active;
+  int slack_class;
+  int slack_register;
+  int slack_true;
+  int slack_debit;
+  int slack_debit_new;
+  int slack_timer;
+  int hold_timer[NumClasses];
+
+  // Marks expected
+  bit writing_valid;
+  cell_t writing_first;
+  cell_t reading_set[$];
+
+  // Free cell liveness
+  int free_starved;
+
+  // Event counts for the summary
+  int count_links;
+  int count_pops;
+  int count_pops_empty;
+  int count_pops_slack;
+  int count_unlinks;
+  int count_unlinks_refused;
+  int count_splices[3];
+  int count_held_waits;
+  int count_buffer_full;
+  int peak_queued;
+
+  // Agent knobs, in percent
+  bit agents_on = 0;
+  int start_rate;
+  int take_rate;
+  int discard_rate;
+  int pop_rate;
+  int pop_wait_done;
+  int unlink_rate;
+  int stale_rate;
+  int read_rate;
+  int noise_rate;
+  int hold_rate;  // per mille, per class
+  int slack_rate;
+  int empty_pop_rate;
+
+  // Writer state
+  typedef enum {
+    WriterIdle,
+    WriterTaking,
+    WriterLinking,
+    WriterDiscarding
+  } writer_e;
+
+  writer_e writer_state;
+  int writer_queue;
+  len_t writer_length;
+  int writer_needed;
+  int writer_taken;
+  cell_t writer_first;
+  cell_t writer_prev;
+
+  // Scheduler state
+  bit scheduler_active;
+  int scheduler_queue;
+
+  // Dequeue state
+  Packet deq_list[$];
+  int deq_read_index;
+  bit deq_releasing;
+  bit deq_release_strobe;
+  cell_t deq_release_first;
+
+  // Pushout state
+  bit pushout_active;
+  int pushout_queue;
+  cell_t pushout_victim;
+  int pushout_gap;
+  Packet victims[$];
+
+  // Drive every input to its idle value
+  task automatic drive_idle();
+    cells.free_take = 1'b0;
+    cells.chain_valid = 1'b0;
+    cells.chain_cell = '0;
+    cells.chain_next = '0;
+    linkrd.rd_valid = 1'b0;
+    linkrd.rd_cell = '0;
+    discard_splice.valid = 1'b0;
+    discard_splice.first = '0;
+    discard_splice.last = '0;
+    release_splice.valid = 1'b0;
+    release_splice.first = '0;
+    release_splice.last = '0;
+    pushout_splice.valid = 1'b0;
+    pushout_splice.first = '0;
+    pushout_splice.last = '0;
+    qlink.open_valid = 1'b0;
+    qlink.open_first = '0;
+    qlink.valid = 1'b0;
+    qlink.queue = '0;
+    qlink.first = '0;
+    qlink.last = '0;
+    qlink.length = '0;
+    pop.valid = 1'b0;
+    pop.queue = '0;
+    unlink.valid = 1'b0;
+    unlink.queue = '0;
+    unlink.victim = '0;
+    pkt.released = 1'b0;
+    pkt.released_first = '0;
+    for (int q = 0; q < NumQueues; q++) cls.queue_class[q] = queue_class[q];
+    for (int k = 0; k < NumClasses; k++) begin
+      cls.occupancy[k] = '0;
+      cls.in_flight[k] = '0;
+    end
+    cls.total = '0;
+    cls.link_hold = link_hold;
+    cls.slack_active = slack_active;
+    cls.slack_class = class_t'(slack_class);
+    cls.slack_cells = (CountWidth + 1)'(slack_register);
+  endtask
+
+  // Model and checks
+
+  function automatic void clear_model();
+    queues.clear();
+    owner.clear();
+    link_expect.delete();
+    pop_expect.delete();
+    unlink_expect.delete();
+    writing_valid = 0;
+    reading_set.delete();
+    slack_active = 0;
+    slack_register = 0;
+    slack_true = 0;
+    slack_debit = 0;
+    slack_debit_new = 0;
+    slack_timer = 0;
+    link_hold = '0;
+    foreach (hold_timer[k]) hold_timer[k] = 0;
+    free_starved = 0;
+  endfunction
+
+  function automatic void check_queue(int q, queue_view_t v, string when);
+    if (int'(qstate.pkt_count[q]) !== v.pkt_count || int'(qstate.cell_count[q]) !== v.cell_count ||
+        qstate.nonempty[q] !== (v.pkt_count !== 0)) begin
+      fail($sformatf(
+           "%s: queue %0d holds %0d packets, %0d cells (nonempty %0b), model %0d, %0d",
+           when,
+           q,
+           qstate.pkt_count[q],
+           qstate.cell_count[q],
+           qstate.nonempty[q],
+           v.pkt_count,
+           v.cell_count
+           ));
+    end else if (v.pkt_count !== 0 && (qstate.head[q] !== v.head ||
+                                      qstate.head_length[q] !== v.head_length ||
+                                      qstate.tail[q] !== v.tail ||
+                                      qstate.tail_length[q] !== v.tail_length)) begin
+      fail($sformatf(
+           "%s: queue %0d head %0d/%0d tail %0d/%0d, model %0d/%0d %0d/%0d",
+           when,
+           q,
+           qstate.head[q],
+           qstate.head_length[q],
+           qstate.tail[q],
+           qstate.tail_length[q],
+           v.head,
+           v.head_length,
+           v.tail,
+           v.tail_length
+           ));
+    end
+  endfunction
+
+  function automatic bit in_reading(cell_t first);
+    foreach (reading_set[i]) if (reading_set[i] == first) return 1;
+    return 0;
+  endfunction
+
+  // Requests taken in the last cycle, in the order the design executes them
+  bit trace = 0;
+
+  function automatic void apply_requests();
+    int taken = int'(seen.link) + int'(seen.pop) + int'(seen.unlink);
+    if (trace) begin
+      if (seen.link)
+        $display(
+            "%0d link q%0d %0d..%0d len %0d",
+            cycle_count,
+            seen.link_queue,
+            seen.link_first,
+            seen.link_last,
+            seen.link_length
+        );
+      if (seen.pop) $display("%0d pop q%0d", cycle_count, seen.pop_queue);
+      if (seen.unlink)
+        $display("%0d unlink q%0d victim %0d", cycle_count, seen.unlink_queue, seen.unlink_victim);
+    end
+    if (taken > 1) fail("more than one queue operation taken in one cycle");
+
+    if (seen.take) begin
+      cell_t one[$];
+      one.push_back(seen.take_cell);
+      owner.move(one, CellFree, CellWriting, "free take");
+      owner.chain[seen.take_cell] = -1;
+    end
+
+    if (seen.chain) begin
+      if (owner.state[seen.chain_cell] != CellWriting || owner.state[seen.chain_next] != CellWriting) begin
+        fail($sformatf(
+             "testbench chained cells %0d -> %0d it does not own", seen.chain_cell, seen.chain_next
+             ));
+      end
+      owner.chain[seen.chain_cell] = int'(seen.chain_next);
+    end
+
+    if (seen.open) begin
+      writing_valid = 1;
+      writing_first = seen.open_first;
+    end
+
+    if (qlink.valid && !seen.link && seen.link_held) count_held_waits++;
+    if (seen.link) begin
+      Packet p = new();
+      Expectation e = new();
+      count_links++;
+      if (seen.link_held) fail($sformatf("link into held queue %0d taken", seen.link_queue));
+      p.queue  = seen.link_queue;
+      p.first  = seen.link_first;
+      p.last   = seen.link_last;
+      p.length = seen.link_length;
+      if (!owner.walk(
+              p.first, p.last, MaxPktCells, p.cells
+          ) || p.cells.size() != int'(cells_of(
+              p.length
+          ))) begin
+        fail($sformatf("testbench linked a broken chain %0d..%0d", p.first, p.last));
+      end
+      owner.move(p.cells, CellWriting, CellQueued, "link");
+      queues.append(p);
+      e.queue = p.queue;
+      e.accepted = 1;
+      e.pkt = p;
+      e.view = queues.view(p.queue);
+      link_expect.push_back(e);
+      if (writing_valid && writing_first == p.first) writing_valid = 0;
+    end
+
+    if (seen.pop) begin
+      Expectation e = new();
+      int q = seen.pop_queue;
+      e.queue = q;
+      e.accepted = 0;
+      if (queues.size(q) != 0) begin
+        int need = int'(cells_of(queues.head(q).length));
+        e.limited = seen.slack_active && (int'(queue_class[q]) < seen.slack_class);
+        if (!e.limited || need <= slack_true) begin
+          e.accepted = 1;
+          e.pkt = queues.take_head(q);
+          if (e.limited) slack_true -= need;
+          count_pops++;
+        end else begin
+          count_pops_slack++;
+        end
+      end else begin
+        count_pops_empty++;
+      end
+      e.view = queues.view(q);
+      pop_expect.push_back(e);
+    end
+
+    if (seen.unlink) begin
+      Expectation e = new();
+      int q = seen.unlink_queue;
+      e.queue = q;
+      e.accepted = 0;
+      if (queues.size(q) != 0 && queues.tail(q).first == seen.unlink_victim) begin
+        e.accepted = 1;
+        e.pkt = queues.take_tail(q);
+        count_unlinks++;
+      end else begin
+        count_unlinks_refused++;
+      end
+      e.view = queues.view(q);
+      unlink_expect.push_back(e);
+    end
+  endfunction
+
+  // Splices and releases taken in the last cycle
+  function automatic void apply_returns();
+    string names[3] = '{"discard", "release", "pushout"};
+    cell_state_e from[3] = '{CellWriting, CellReading, CellEvicted};
+    for (int s = 0; s < 3; s++) begin
+      if (seen.splice[s]) begin
+        cell_t span[$];
+        if (!owner.walk(seen.splice_first[s], seen.splice_last[s], NumCells, span)) begin
+          fail($sformatf(
+               "%s splice %0d..%0d is not one chain",
+               names[s],
+               seen.splice_first[s],
+               seen.splice_last[s]
+               ));
+        end
+        if (trace)
+          $display(
+              "%0d %s splice %0d..%0d %p",
+              cycle_count,
+              names[s],
+              seen.splice_first[s],
+              seen.splice_last[s],
+              span
+          );
+        owner.move(span, from[s], CellFree, $sformatf("%s splice", names[s]));
+        count_splices[s]++;
+      end
+    end
+
+    if (seen.released) begin
+      int found = -1;
+      foreach (reading_set[i]) if (reading_set[i] == seen.released_first) found = i;
+      if (found < 0)
+        fail($sformatf("release of %0d, which is not being read", seen.released_first));
+      else reading_set.delete(found);
+    end
+  endfunction
+
+  // Outcomes seen in this cycle
+  function automatic void check_outcomes();
+    if (qstate.link_done) begin
+      if (link_expect.size() == 0) begin
+        fail("link_done with no link taken");
+      end else begin
+        Expectation e = link_expect.pop_front();
+        if (int'(qstate.link_queue) != e.queue || qstate.link_cells != cells_of(e.pkt.length)) begin
+          fail($sformatf(
+               "link_done queue %0d cells %0d, expected %0d, %0d",
+               qstate.link_queue,
+               qstate.link_cells,
+               e.queue,
+               cells_of(
+                   e.pkt.length
+               )
+               ));
+        end
+        check_queue(e.queue, e.view, "after link");
+      end
+    end
+
+    if (pkt.valid && !(pop.done && pop.accepted))
+      fail("packet handed over without an accepted pop");
+
+    if (pop.done) begin
+      if (pop_expect.size() == 0) begin
+        fail("pop done with no pop taken");
+      end else begin
+        Expectation e = pop_expect.pop_front();
+        if (pop.accepted !== e.accepted) begin
+          fail($sformatf(
+               "pop of queue %0d accepted=%0b, expected %0b", e.queue, pop.accepted, e.accepted));
+        end else if (e.accepted) begin
+          if (!pkt.valid || pkt.desc.first !== e.pkt.first || pkt.desc.last !== e.pkt.last ||
+              pkt.desc.length !== e.pkt.length || pkt.desc.queue !== queue_t'(e.queue) ||
+              pkt.desc.klass !== queue_class[e.queue]) begin
+            fail($sformatf(
+                 "pop of queue %0d handed %0d..%0d len %0d q %0d class %0d, expected %0d..%0d len %0d",
+                 e.queue,
+                 pkt.desc.first,
+                 pkt.desc.last,
+                 pkt.desc.length,
+                 pkt.desc.queue,
+                 pkt.desc.klass,
+                 e.pkt.first,
+                 e.pkt.last,
+                 e.pkt.length
+                 ));
+          end
+          if (!qstate.pop_done || int'(qstate.pop_queue) != e.queue || qstate.pop_cells != cells_of(
+                  e.pkt.length
+              )) begin
+            fail($sformatf("pop_done strobe wrong for queue %0d", e.queue));
+          end
+          if (e.limited) slack_debit_new += int'(cells_of(e.pkt.length));
+          if (trace)
+            $display("%0d handoff %0d..%0d %p", cycle_count, e.pkt.first, e.pkt.last, e.pkt.cells);
+          owner.move(e.pkt.cells, CellQueued, CellReading, "pop");
+          if (reading_set.size() >= 2) fail("a third packet handed to dequeue");
+          reading_set.push_back(e.pkt.first);
+          deq_list.push_back(e.pkt);
+        end else if (qstate.pop_done || pkt.valid) begin
+          fail("refused pop strobed pop_done or handed a packet");
+        end
+        if (e.accepted) check_queue(e.queue, e.view, "after pop");
+      end
+    end else if (qstate.pop_done) begin
+      fail("pop_done strobe without pop done");
+    end
+
+    if (unlink.done) begin
+      if (unlink_expect.size() == 0) begin
+        fail("unlink done with no unlink taken");
+      end else begin
+        Expectation e = unlink_expect.pop_front();
+        if (unlink.accepted !== e.accepted) begin
+          fail(
+              $sformatf(
+              "unlink of queue %0d accepted=%0b, expected %0b", e.queue, unlink.accepted, e.accepted
+              ));
+        end else if (e.accepted) begin
+          if (unlink.victim_first !== e.pkt.first || unlink.victim_last !== e.pkt.last ||
+              unlink.victim_length !== e.pkt.length) begin
+            fail($sformatf(
+                 "unlink of queue %0d gave %0d..%0d len %0d, expected %0d..%0d len %0d",
+                 e.queue,
+                 unlink.victim_first,
+                 unlink.victim_last,
+                 unlink.victim_length,
+                 e.pkt.first,
+                 e.pkt.last,
+                 e.pkt.length
+                 ));
+          end
+          if (!qstate.unlink_done || int'(qstate.unlink_queue) != e.queue ||
+              qstate.unlink_cells != cells_of(
+                  e.pkt.length
+              )) begin
+            fail($sformatf("unlink_done strobe wrong for queue %0d", e.queue));
+          end
+          owner.move(e.pkt.cells, CellQueued, CellEvicted, "unlink");
+          victims.push_back(e.pkt);
+        end else if (qstate.unlink_done) begin
+          fail("refused unlink strobed unlink_done");
+        end
+        if (e.accepted) check_queue(e.queue, e.view, "after unlink");
+      end
+    end else if (qstate.unlink_done) begin
+      fail("unlink_done strobe without unlink done");
+    end
+
+    foreach (link_expect[i]) link_expect[i].age++;
+    foreach (pop_expect[i]) pop_expect[i].age++;
+    foreach (unlink_expect[i]) unlink_expect[i].age++;
+    if ((link_expect.size() != 0 && link_expect[0].age > OutcomeLatency) ||
+        (pop_expect.size() != 0 && pop_expect[0].age > OutcomeLatency) ||
+        (unlink_expect.size() != 0 && unlink_expect[0].age > OutcomeLatency)) begin
+      fail("an operation was taken and never completed");
+      link_expect.delete();
+      pop_expect.delete();
+      unlink_expect.delete();
+    end
+  endfunction
+
+  function automatic bit settled();
+    return link_expect.size() == 0 && pop_expect.size() == 0 && unlink_expect.size() == 0;
+  endfunction
+
+  // State seen in this cycle
+  function automatic void check_state();
+    int free_cells = owner.count(CellFree);
+    int queued = owner.count(CellQueued);
+
+    if (queued > peak_queued) peak_queued = queued;
+    if (free_cells == 0) count_buffer_full++;
+
+    if (qstate.writing_valid != writing_valid ||
+        (writing_valid && qstate.writing_first != writing_first)) begin
+      fail($sformatf(
+           "writing mark %0b/%0d, expected %0b/%0d",
+           qstate.writing_valid,
+           qstate.writing_first,
+           writing_valid,
+           writing_first
+           ));
+      writing_valid = qstate.writing_valid;
+      writing_first = qstate.writing_first;
+    end
+
+    begin
+      int marks = int'(qstate.reading_valid[0]) + int'(qstate.reading_valid[1]);
+      bit wrong = (marks != reading_set.size());
+      for (int slot = 0; slot < 2; slot++) begin
+        if (qstate.reading_valid[slot] && !in_reading(qstate.reading_first[slot])) wrong = 1;
+      end
+      if (wrong)
+        fail($sformatf(
+             "reading marks %b, expected %0d packets", qstate.reading_valid, reading_set.size()));
+    end
+
+    if (cells.free_valid && owner.state[cells.free_cell] != CellFree) begin
+      fail($sformatf(
+           "free cell %0d offered while %s", cells.free_cell, owner.state[cells.free_cell].name()));
+    end
+    if (cells.free_valid && free_cells == 0) fail("free cell offered while none is free");
+    // Dequeue reads have priority, so only cycles with the read port idle count
+    if (cells.free_valid || free_cells == 0) free_starved = 0;
+    else if (!seen.read) free_starved++;
+    if (free_starved > FreeLatency) begin
+      fail($sformatf(
+           "%0d cells free but none offered in %0d idle read cycles", free_cells, free_starved));
+      free_starved = 0;
+    end
+
+    if (seen.read && owner.state[seen.read_cell] == CellReading && owner.chain[seen.read_cell] >= 0) begin
+      bit last_cell = 0;
+      foreach (deq_list[i]) if (deq_list[i].last == seen.read_cell) last_cell = 1;
+      if (!last_cell && linkrd.rd_next !== cell_t'(owner.chain[seen.read_cell])) begin
+        fail($sformatf(
+             "link of cell %0d read %0d, written %0d",
+             seen.read_cell,
+             linkrd.rd_next,
+             owner.chain[seen.read_cell]
+             ));
+      end
+    end
+
+    if (settled()) begin
+      for (int q = 0; q < NumQueues; q++) check_queue(q, queues.view(q), "at rest");
+    end
+  endfunction
+
+  // Admission stand-in: holds, pop slack and its debits
+  function automatic void admission_step();
+    // Debits reach the register the cycle after the strobe
+    slack_register -= slack_debit;
+    slack_debit = slack_debit_new;
+    slack_debit_new = 0;
+    if (!agents_on) return;
+    for (int k = 0; k < NumClasses; k++) begin
+      if (hold_timer[k] > 0) begin
+        if (--hold_timer[k] == 0) link_hold[k] = 1'b0;
+      end else if (rng.below(1000) < hold_rate) begin
+        link_hold[k]  = 1'b1;
+        hold_timer[k] = rng.range(4, 120);
+      end
+    end
+    if (slack_timer > 0) begin
+      slack_timer--;
+      if (slack_timer == 0) begin
+        if (slack_active) begin
+          slack_active = 0;
+          slack_timer  = -8;
+        end
+      end
+    end else if (slack_timer < 0) begin
+      slack_timer++;
+    end else if (rng.chance(slack_rate)) begin
+      slack_active = 1;
+      slack_class = rng.range(1, NumClasses - 1);
+      slack_register = rng.range(SlackLow, SlackHigh);
+      slack_true = slack_register;
+      slack_timer = rng.range(40, 400);
+    end
+  endfunction
+
+  // Random agents
+
+  function automatic len_t pick_length();
+    int longest = int'(MaxLenBytes);
+    case (rng.below(
+        4
+    ))
+      0: return len_t'(MinLenBytes);
+      1: return len_t'(rng.range(int'(MinLenBytes), int'(CellBytes) * 2));
+      2: return len_t'(rng.range(int'(MinLenBytes), longest));
+      default: return len_t'(rng.range(int'(MinLenBytes), (longest < 1024) ? longest : 1024));
+    endcase
+  endfunction
+
+  function automatic int pick_queue();
+    if (!rng.chance(empty_pop_rate) && qstate.nonempty != '0) begin
+      int q = rng.below(NumQueues);
+      repeat (NumQueues) begin
+        if (qstate.nonempty[q]) return q;
+        q = (q + 1) % NumQueues;
+      end
+    end
+    return rng.below(NumQueues);
+  endfunction
+
+  function automatic void writer_drive();
+    case (writer_state)
+      WriterIdle: begin
+        if (rng.chance(start_rate)) begin
+          writer_queue  = rng.below(NumQueues);
+          writer_length = pick_length();
+          writer_needed = int'(cells_of(writer_length));
+          writer_taken  = 0;
+          writer_state  = WriterTaking;
+        end
+      end
+      WriterTaking: begin
+        if (cells.free_valid && rng.chance(take_rate)) begin
+          cells.free_take = 1'b1;
+          if (writer_taken == 0) begin
+            qlink.open_valid = 1'b1;
+            qlink.open_first = cells.free_cell;
+            writer_first = cells.free_cell;
+          end else begin
+            cells.chain_valid = 1'b1;
+            cells.chain_cell  = writer_prev;
+            cells.chain_next  = cells.free_cell;
+          end
+          writer_prev = cells.free_cell;
+          writer_taken++;
+          if (writer_taken == writer_needed) begin
+            writer_state = rng.chance(discard_rate) ? WriterDiscarding : WriterLinking;
+          end
+        end
+      end
+      WriterLinking: begin
+        qlink.valid  = 1'b1;
+        qlink.queue  = queue_t'(writer_queue);
+        qlink.first  = writer_first;
+        qlink.last   = writer_prev;
+        qlink.length = writer_length;
+      end
+      default: begin
+        discard_splice.valid = 1'b1;
+        discard_splice.first = writer_first;
+        discard_splice.last  = writer_prev;
+      end
+    endcase
+  endfunction
+
+  function automatic void scheduler_drive();
+    int outstanding = pop_expect.size();
+    if (!scheduler_active) begin
+      bit room = (deq_list.size() + outstanding) < 2;
+      if (rng.chance(pop_wait_done)) room = room && (outstanding == 0);
+      if (room && rng.chance(pop_rate)) begin
+        scheduler_active = 1;
+        scheduler_queue  = pick_queue();
+      end
+    end
+    if (scheduler_active) begin
+      pop.valid = 1'b1;
+      pop.queue = queue_t'(scheduler_queue);
+    end
+  endfunction
+
+  function automatic void deq_drive();
+    if (deq_release_strobe) begin
+      pkt.released = 1'b1;
+      pkt.released_first = deq_release_first;
+      deq_release_strobe = 0;
+    end
+    if (deq_list.size() == 0) return;
+    if (deq_releasing) begin
+      release_splice.valid = 1'b1;
+      release_splice.first = deq_list[0].first;
+      release_splice.last  = deq_list[0].last;
+    end else if (deq_read_index < deq_list[0].cells.size() - 1) begin
+      if (rng.chance(read_rate)) begin
+        linkrd.rd_valid = 1'b1;
+        linkrd.rd_cell  = deq_list[0].cells[deq_read_index];
+        deq_read_index++;
+      end
+    end else begin
+      deq_releasing = 1;
+    end
+    if (!linkrd.rd_valid && rng.chance(noise_rate)) begin
+      linkrd.rd_valid = 1'b1;
+      linkrd.rd_cell  = deq_list[0].cells[rng.below(deq_list[0].cells.size())];
+    end
+  endfunction
+
+  function automatic void pushout_drive();
+    if (victims.size() != 0) begin
+      pushout_splice.valid = 1'b1;
+      pushout_splice.first = victims[0].first;
+      pushout_splice.last  = victims[0].last;
+    end
+    if (pushout_gap > 0) begin
+      pushout_gap--;
+    end else if (!pushout_active && victims.size() < 2 && rng.chance(unlink_rate)) begin
+      pushout_active = 1;
+      pushout_queue = pick_queue();
+      pushout_victim = rng.chance(stale_rate) ? cell_t'(rng.below(NumCells)) :
+          qstate.tail[pushout_queue];
+    end
+    if (pushout_active) begin
+      unlink.valid  = 1'b1;
+      unlink.queue  = queue_t'(pushout_queue);
+      unlink.victim = pushout_victim;
+    end
+  endfunction
+
+  function automatic void agents_drive();
+    writer_drive();
+    scheduler_drive();
+    deq_drive();
+    pushout_drive();
+  endfunction
+
+  // Agent progress after the handshakes of this cycle
+  function automatic void agents_advance();
+    if (seen.link && writer_state == WriterLinking) writer_state = WriterIdle;
+    if (seen.splice[0] && writer_state == WriterDiscarding) writer_state = WriterIdle;
+    if (seen.pop) scheduler_active = 0;
+    if (seen.splice[1]) begin
+      deq_release_strobe = 1;
+      deq_release_first  = deq_list[0].first;
+      void'(deq_list.pop_front());
+      deq_releasing  = 0;
+      deq_read_index = 0;
+    end
+    if (seen.unlink) begin
+      pushout_active = 0;
+      pushout_gap = 1;
+    end
+    if (seen.splice[2]) void'(victims.pop_front());
+  endfunction
+
+  function automatic void agents_clear();
+    writer_state = WriterIdle;
+    scheduler_active = 0;
+    deq_list.delete();
+    deq_read_index = 0;
+    deq_releasing = 0;
+    deq_release_strobe = 0;
+    pushout_active = 0;
+    pushout_gap = 0;
+    victims.delete();
+  endfunction
+
+  function automatic string agents_status();
+    return $sformatf(
+        "writer %s, pop %0b, deq %0d, release %0b, unlink %0b, victims %0d, expected %0d/%0d/%0d",
+        writer_state.name(),
+        scheduler_active,
+        deq_list.size(),
+        deq_release_strobe,
+        pushout_active,
+        victims.size(),
+        link_expect.size(),
+        pop_expect.size(),
+        unlink_expect.size()
+    );
+  endfunction
+
+  function automatic bit agents_idle();
+    return writer_state == WriterIdle && !scheduler_active && deq_list.size() == 0 &&
+        !deq_release_strobe && !pushout_active && victims.size() == 0 && settled() &&
+        !(seen.link || seen.pop || seen.unlink || seen.splice[1] || seen.splice[2]);
+  endfunction
+
+  // Cycle skeleton: begin_cycle, then optional directed drive, then end_cycle
+
+  // One process runs the model and the agents every cycle, so that their
+  // code is not copied into every directed step. Directed code drives its
+  // requests between the drive and capture events.
+  event driven;
+  event captured;
+
+  always @(negedge clk) begin
+    if (!seen.reset) begin
+      apply_requests();
+      apply_returns();
+      check_outcomes();
+      check_state();
+    end
+    admission_step();
+    drive_idle();
+    if (agents_on) agents_drive();
+    ->driven;
+    #1;
+    capture();
+    ->captured;
+  end
+
+  function automatic void capture();
+    seen.reset = !rst_n;
+    seen.take = cells.free_take && cells.free_valid;
+    seen.take_cell = cells.free_cell;
+    seen.chain = cells.chain_valid;
+    seen.chain_cell = cells.chain_cell;
+    seen.chain_next = cells.chain_next;
+    seen.open = qlink.open_valid;
+    seen.open_first = qlink.open_first;
+    seen.link = qlink.valid && qlink.ready;
+    seen.link_queue = int'(qlink.queue);
+    seen.link_first = qlink.first;
+    seen.link_last = qlink.last;
+    seen.link_length = qlink.length;
+    seen.link_held = link_hold[queue_class[qlink.queue]];
+    seen.pop = pop.valid && pop.ready;
+    seen.pop_queue = int'(pop.queue);
+    seen.unlink = unlink.valid && unlink.ready;
+    seen.unlink_queue = int'(unlink.queue);
+    seen.unlink_victim = unlink.victim;
+    seen.splice[0] = discard_splice.valid && discard_splice.ready;
+    seen.splice_first[0] = discard_splice.first;
+    seen.splice_last[0] = discard_splice.last;
+    seen.splice[1] = release_splice.valid && release_splice.ready;
+    seen.splice_first[1] = release_splice.first;
+    seen.splice_last[1] = release_splice.last;
+    seen.splice[2] = pushout_splice.valid && pushout_splice.ready;
+    seen.splice_first[2] = pushout_splice.first;
+    seen.splice_last[2] = pushout_splice.last;
+    seen.read = linkrd.rd_valid;
+    seen.read_cell = linkrd.rd_cell;
+    seen.released = pkt.released;
+    seen.released_first = pkt.released_first;
+    seen.slack_active = slack_active;
+    seen.slack_class = slack_class;
+    if (agents_on && !seen.reset) agents_advance();
+  endfunction
+
+  task automatic begin_cycle();
+    @(driven);
+  endtask
+
+  task automatic end_cycle();
+    @(captured);
+  endtask
+
+  task automatic step(int count = 1);
+    repeat (count) begin
+      begin_cycle();
+      end_cycle();
+    end
+  endtask
+
+  // Reset, with the model and the agents cleared
+
+  task automatic apply_reset(int length);
+    begin_cycle();
+    rst_n = 1'b0;
+    end_cycle();
+    repeat (length) step();
+    clear_model();
+    agents_clear();
+    begin_cycle();
+    rst_n = 1'b1;
+    end_cycle();
+  endtask
+
+  // Waits for the agents to finish what they started
+  task automatic quiesce(string label);
+    int waited = 0;
+    start_rate = 0;
+    hold_rate  = 0;
+    slack_rate = 0;
+    link_hold  = '0;
+    foreach (hold_timer[k]) hold_timer[k] = 0;
+    slack_active = 0;
+    slack_timer  = 0;
+
+    // The writer may need pops to free cells for the packet it has started
+    if (pop_rate == 0) pop_rate = 20;
+    while (writer_state != WriterIdle) begin
+      step();
+      if (++waited > 20000) begin
+        fail($sformatf("%s: writer did not finish: %s", label, agents_status()));
+        return;
+      end
+    end
+    pop_rate = 0;
+    unlink_rate = 0;
+    while (!agents_idle()) begin
+      step();
+      if (++waited > 20000) begin
+        fail($sformatf("%s: agents did not settle: %s", label, agents_status()));
+        return;
+      end
+    end
+    step(4);
+  endtask
+
+  task automatic set_rates(int start, int take, int discard, int pops, int wait_done, int unlinks,
+                           int stale, int reads, int noise, int holds, int slack, int empty);
+    start_rate = start;
+    take_rate = take;
+    discard_rate = discard;
+    pop_rate = pops;
+    pop_wait_done = wait_done;
+    unlink_rate = unlinks;
+    stale_rate = stale;
+    read_rate = reads;
+    noise_rate = noise;
+    hold_rate = holds;
+    slack_rate = slack;
+    empty_pop_rate = empty;
+  endtask
+
+  task automatic random_traffic(string label, int cycles);
+    agents_on = 1;
+    step(cycles);
+    quiesce(label);
+    agents_on = 0;
+  endtask
+
+  // Directed helpers, each in its own cycles with the agents off
+
+  task automatic take_cells(int count, output cell_t taken[$]);
+    int waited = 0;
+    taken.delete();
+    while (taken.size() < count) begin
+      begin_cycle();
+      if (cells.free_valid) begin
+        cells.free_take = 1'b1;
+        if (taken.size() != 0) begin
+          cells.chain_valid = 1'b1;
+          cells.chain_cell  = taken[taken.size()-1];
+          cells.chain_next  = cells.free_cell;
+        end
+        taken.push_back(cells.free_cell);
+      end
+      end_cycle();
+      if (++waited > 3 * count + 200) begin
+        fail("free cells did not come");
+        return;
+      end
+    end
+  endtask
+
+  // Writes a packet of the given length and returns its first and last cells
+  task automatic make_packet(len_t length, output cell_t first, output cell_t last);
+    cell_t taken[$];
+    take_cells(int'(cells_of(length)), taken);
+    first = taken[0];
+    last  = taken[taken.size()-1];
+  endtask
+
+  task automatic link_now(int q, cell_t first, cell_t last, len_t length);
+    int waited = 0;
+    do begin
+      begin_cycle();
+      qlink.valid  = 1'b1;
+      qlink.queue  = queue_t'(q);
+      qlink.first  = first;
+      qlink.last   = last;
+      qlink.length = length;
+      end_cycle();
+      if (++waited > 100) begin
+        fail("link never taken");
+        return;
+      end
+    end while (!seen.link);
+  endtask
+
+  task automatic pop_now(int q);
+    int waited = 0;
+    do begin
+      begin_cycle();
+      pop.valid = 1'b1;
+      pop.queue = queue_t'(q);
+      end_cycle();
+      if (++waited > 100) begin
+        fail("pop never taken");
+        return;
+      end
+    end while (!seen.pop);
+  endtask
+
+  task automatic unlink_now(int q, cell_t victim);
+    int waited = 0;
+    do begin
+      begin_cycle();
+      unlink.valid  = 1'b1;
+      unlink.queue  = queue_t'(q);
+      unlink.victim = victim;
+      end_cycle();
+      if (++waited > 100) begin
+        fail("unlink never taken");
+        return;
+      end
+    end while (!seen.unlink);
+  endtask
+
+  task automatic discard_now(cell_t first, cell_t last);
+    int waited = 0;
+    do begin
+      begin_cycle();
+      discard_splice.valid = 1'b1;
+      discard_splice.first = first;
+      discard_splice.last  = last;
+      end_cycle();
+      if (++waited > 100) begin
+        fail("discard never taken");
+        return;
+      end
+    end while (!seen.splice[0]);
+  endtask
+
+  task automatic add_packet(int q, len_t length);
+    cell_t first;
+    cell_t last;
+    make_packet(length, first, last);
+    link_now(q, first, last, length);
+  endtask
+
+  // Pops and releases everything handed to dequeue
+  task automatic drain_dequeue();
+    int waited = 0;
+    agents_on = 1;
+    set_rates(0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 0, 0);
+    while (!agents_idle()) begin
+      step();
+      if (++waited > 5000) begin
+        fail($sformatf("dequeue did not drain: %s", agents_status()));
+        break;
+      end
+    end
+    agents_on = 0;
+  endtask
+
+  task automatic empty_queues();
+    int waited = 0;
+    agents_on = 1;
+    set_rates(0, 0, 0, 100, 0, 0, 0, 100, 0, 0, 0, 0);
+    while (queues.packets() != 0) begin
+      step();
+      if (++waited > 50 * int'(NumCells) + 1000) begin
+        fail($sformatf(
+             "queues did not empty: %0d packets left, %s", queues.packets(), agents_status()));
+        break;
+      end
+    end
+    pop_rate = 0;
+    quiesce("empty queues");
+    agents_on = 0;
+  endtask
+
+  // Every cell is free or in exactly one queued packet: take every free
+  // cell, count them, and hand them back one by one.
+  task automatic count_cells(string label);
+    cell_t taken[$];
+    int quiet = 0;
+    int waited = 0;
+    int queued = owner.count(CellQueued);
+    int free_cells = owner.count(CellFree);
+    int in_packets = 0;
+
+    for (int q = 0; q < NumQueues; q++) begin
+      for (int i = 0; i < queues.size(q); i++) in_packets += queues.lists[q][i].cells.size();
+    end
+    if (queued != in_packets || free_cells + queued != int'(NumCells)) begin
+      fail($sformatf(
+           "%s: model holds %0d free, %0d queued, %0d writing, %0d reading, %0d evicted cells, %0d in packets",
+           label,
+           free_cells,
+           queued,
+           owner.count(
+               CellWriting
+           ),
+           owner.count(
+               CellReading
+           ),
+           owner.count(
+               CellEvicted
+           ),
+           in_packets
+           ));
+    end
+
+    while (quiet < FreeLatency) begin
+      begin_cycle();
+      if (cells.free_valid) begin
+        cells.free_take = 1'b1;
+        taken.push_back(cells.free_cell);
+        quiet = 0;
+      end else begin
+        quiet++;
+      end
+      end_cycle();
+      if (++waited > 3 * int'(NumCells) + 1000) break;
+    end
+    step();
+    if (taken.size() != free_cells) begin
+      fail($sformatf("%s: %0d free cells taken, model expects %0d", label, taken.size(), free_cells
+           ));
+    end
+    if (owner.count(CellFree) != 0) fail($sformatf("%s: free cells left behind", label));
+    $display("%s: %0d cells free, %0d in %0d queued packets", label, taken.size(), queued,
+             queues.packets());
+
+    foreach (taken[i]) discard_now(taken[i], taken[i]);
+    step(8);
+  endtask
+
+  // Directed cases
+
+  task automatic test_link_pop_adjacent();
+    cell_t first;
+    cell_t last;
+    int q = 1 % NumQueues;
+
+    // Link then pop of a one-packet queue
+    add_packet(q, len_t'(200));
+    make_packet(len_t'(64), first, last);
+    begin_cycle();
+    qlink.valid  = 1'b1;
+    qlink.queue  = queue_t'(q);
+    qlink.first  = first;
+    qlink.last   = last;
+    qlink.length = len_t'(64);
+    end_cycle();
+    if (!seen.link) fail("directed link not taken");
+    pop_now(q);
+    step(4);
+    drain_dequeue();
+
+    // Pop then link of a one-packet queue
+    make_packet(len_t'(300), first, last);
+    pop_now(q);
+    do begin
+      begin_cycle();
+      qlink.valid  = 1'b1;
+      qlink.queue  = queue_t'(q);
+      qlink.first  = first;
+      qlink.last   = last;
+      qlink.length = len_t'(300);
+      end_cycle();
+    end while (!seen.link);
+    step(4);
+
+    // Link and pop asserted together on a one-packet queue
+    make_packet(len_t'(129), first, last);
+    begin_cycle();
+    qlink.valid = 1'b1;
+    qlink.queue = queue_t'(q);
+    qlink.first = first;
+    qlink.last = last;
+    qlink.length = len_t'(129);
+    pop.valid = 1'b1;
+    pop.queue = queue_t'(q);
+    end_cycle();
+    while (!(seen.link || seen.pop)) step();
+    begin
+      bit link_left = !seen.link;
+      bit pop_left = !seen.pop;
+      while (link_left || pop_left) begin
+        begin_cycle();
+        if (link_left) begin
+          qlink.valid  = 1'b1;
+          qlink.queue  = queue_t'(q);
+          qlink.first  = first;
+          qlink.last   = last;
+          qlink.length = len_t'(129);
+        end
+        if (pop_left) begin
+          pop.valid = 1'b1;
+          pop.queue = queue_t'(q);
+        end
+        end_cycle();
+        if (seen.link) link_left = 0;
+        if (seen.pop) pop_left = 0;
+      end
+    end
+    step(4);
+    drain_dequeue();
+    empty_queues();
+  endtask
+
+  task automatic test_unlink_races();
+    int q = 2 % NumQueues;
+    cell_t victim;
+
+    // Pop and unlink of the only packet in the same cycle
+    add_packet(q, len_t'(64));
+    step(2);
+    victim = qstate.tail[q];
+    begin_cycle();
+    pop.valid = 1'b1;
+    pop.queue = queue_t'(q);
+    unlink.valid = 1'b1;
+    unlink.queue = queue_t'(q);
+    unlink.victim = victim;
+    end_cycle();
+    begin
+      bit pop_left = !seen.pop;
+      bit unlink_left = !seen.unlink;
+      while (pop_left || unlink_left) begin
+        begin_cycle();
+        if (pop_left) begin
+          pop.valid = 1'b1;
+          pop.queue = queue_t'(q);
+        end
+        if (unlink_left) begin
+          unlink.valid  = 1'b1;
+          unlink.queue  = queue_t'(q);
+          unlink.victim = victim;
+        end
+        end_cycle();
+        if (seen.pop) pop_left = 0;
+        if (seen.unlink) unlink_left = 0;
+      end
+    end
+    step(4);
+    drain_dequeue();
+    agents_on = 1;
+    set_rates(0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 0, 0);
+    quiesce("pop and unlink together");
+    agents_on = 0;
+
+    // Pop one cycle ahead of the unlink of the same tail
+    add_packet(q, len_t'(500));
+    step(2);
+    victim = qstate.tail[q];
+    pop_now(q);
+    unlink_now(q, victim);
+    step(4);
+    drain_dequeue();
+
+    // Unlinks every two cycles down a queue, with links into the new tail
+    for (int i = 0; i < 6; i++) add_packet(q, len_t'(64 + 64 * i));
+    step(3);
+    for (int i = 0; i < 3; i++) begin
+      victim = qstate.tail[q];
+      unlink_now(q, victim);
+      step();
+    end
+    begin
+      cell_t first;
+      cell_t last;
+      make_packet(len_t'(64), first, last);
+      victim = qstate.tail[q];
+      unlink_now(q, victim);
+      link_now(q, first, last, len_t'(64));
+    end
+    step(4);
+    agents_on = 1;
+    set_rates(0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 0, 0);
+    quiesce("unlink runs");
+    agents_on = 0;
+    empty_queues();
+  endtask
+
+  // Back-to-back links then reads of the entries still in the write queue
+  task automatic test_forwarding();
+    int q = 3 % NumQueues;
+    int r = 0;
+    cell_t first[4];
+    cell_t last[4];
+    for (int i = 0; i < 4; i++) make_packet(len_t'(64 + 64 * i), first[i], last[i]);
+
+    // Link into empty, then unlink it at once
+    link_now(q, first[0], last[0], len_t'(64));
+    unlink_now(q, first[0]);
+    step(4);
+    agents_on = 1;
+    set_rates(0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 0, 0);
+    quiesce("unlink after link");
+    agents_on = 0;
+
+    // Three links into two queues back to back, then pop and unlink at once
+    link_now(q, first[1], last[1], len_t'(128));
+    link_now(r, first[2], last[2], len_t'(192));
+    link_now(q, first[3], last[3], len_t'(256));
+    unlink_now(q, first[3]);
+    pop_now(q);
+    step(4);
+    drain_dequeue();
+    empty_queues();
+
+    // Link onto a one-packet queue, then pop or unlink after 0 to 3 idle
+    // cycles, so the read meets each write still queued or draining
+    for (int gap = 0; gap < 4; gap++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        cell_t new_first;
+        cell_t new_last;
+        add_packet(q, len_t'(130));
+        make_packet(len_t'(64), new_first, new_last);
+        step(4);
+        link_now(q, new_first, new_last, len_t'(64));
+        step(gap);
+        if (kind == 0) pop_now(q);
+        else unlink_now(q, new_first);
+        step(4);
+        drain_dequeue();
+        agents_on = 1;
+        set_rates(0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 0, 0);
+        quiesce("link then read");
+        agents_on = 0;
+        empty_queues();
+      end
+    end
+  endtask
+
+  // The free list refilled by splices while the prefetch drains it
+  task automatic test_free_refill();
+    cell_t held[$];
+    cell_t taken[$];
+    cell_t more[$];
+    int groups = 0;
+
+    count_cells("before refill");
+    take_cells(int'(NumCells), held);
+    step(FreeLatency);
+    if (cells.free_valid) fail("free cell offered with every cell taken");
+
+    // One cell back into the empty list, taken as it comes
+    discard_now(held[0], held[0]);
+    held.delete(0);
+    take_cells(1, more);
+    foreach (more[i]) taken.push_back(more[i]);
+
+    // One cell back while another splice follows it
+    begin_cycle();
+    discard_splice.valid = 1'b1;
+    discard_splice.first = held[0];
+    discard_splice.last  = held[0];
+    end_cycle();
+    held.delete(0);
+    if (!seen.splice[0]) fail("splice into an empty queue refused");
+    begin_cycle();
+    discard_splice.valid = 1'b1;
+    discard_splice.first = held[0];
+    discard_splice.last  = held[1];
+    end_cycle();
+    if (!seen.splice[0]) fail("second splice refused");
+    held.delete(0);
+    held.delete(0);
+    take_cells(3, more);
+    foreach (more[i]) taken.push_back(more[i]);
+
+    // Splices of held chains while the writer takes cells
+    for (int cycle = 0; cycle < 400 && held.size() > 4; cycle++) begin
+      begin_cycle();
+      if (rng.chance(40)) begin
+        int length = rng.range(1, (held.size() > 4) ? 4 : 1);
+        discard_splice.valid = 1'b1;
+        discard_splice.first = held[0];
+        discard_splice.last  = held[length-1];
+      end
+      if (cells.free_valid && rng.chance(50)) begin
+        cells.free_take = 1'b1;
+      end
+      end_cycle();
+      if (seen.take) taken.push_back(seen.take_cell);
+      if (seen.splice[0]) begin
+        while (held.size() != 0 && held[0] != seen.splice_last[0]) held.delete(0);
+        held.delete(0);
+        groups++;
+      end
+    end
+    $display("refill: %0d splices made while taking", groups);
+
+    // Give everything back and count
+    foreach (taken[i]) discard_now(taken[i], taken[i]);
+    if (held.size() != 0) discard_now(held[0], held[held.size()-1]);
+    step(8);
+    count_cells("after refill");
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    agents_on = 1;
+    set_rates(60, 80, 5, 40, 50, 20, 20, 70, 10, 1, 1, 10);
+    step(1500);
+    agents_on = 0;
+    apply_reset(3);
+
+    // Requests in the first cycle after reset
+    begin_cycle();
+    pop.valid = 1'b1;
+    pop.queue = '0;
+    end_cycle();
+    if (!seen.pop) fail("pop not taken in the first cycle after reset");
+    unlink_now(0, '0);
+    step(6);
+    count_cells("after reset");
+  endtask
+
+  // Runs
+
+  initial begin
+    string mode;
+    trace = $test$plusargs("trace");
+    drive_idle();
+    clear_model();
+    agents_clear();
+    for (int q = 0; q < NumQueues; q++) queue_class[q] = class_t'(q * NumClasses / NumQueues);
+    seen = '{default: 0};
+    seen.reset = 1;
+    set_rates(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+    apply_reset(4);
+
+    test_link_pop_adjacent();
+    test_unlink_races();
+    test_forwarding();
+    count_cells("directed");
+    test_free_refill();
+
+    set_rates(50, 80, 5, 40, 50, 30, 20, 70, 10, 1, 1, 10);
+    random_traffic("mixed", 12000);
+    count_cells("mixed");
+
+    set_rates(100, 100, 2, 60, 0, 50, 10, 100, 0, 0, 2, 5);
+    random_traffic("busy", 12000);
+    count_cells("busy");
+
+    set_rates(100, 100, 2, 1, 100, 1, 10, 100, 0, 1, 1, 0);
+    random_traffic("backlog", 8000);
+    count_cells("backlog");
+
+    set_rates(90, 60, 20, 10, 100, 60, 40, 30, 40, 2, 3, 20);
+    random_traffic("pushout heavy", 12000);
+    count_cells("pushout heavy");
+
+    test_reset_mid_traffic();
+
+    for (int q = 0; q < NumQueues; q++) queue_class[q] = class_t'(rng.below(NumClasses));
+    set_rates(70, 90, 5, 50, 30, 40, 20, 80, 20, 1, 2, 10);
+    random_traffic("remapped", 12000);
+    empty_queues();
+    count_cells("final");
+
+    $display("links %0d, pops %0d (refused %0d empty, %0d on slack), unlinks %0d (refused %0d)",
+             count_links, count_pops, count_pops_empty, count_pops_slack, count_unlinks,
+             count_unlinks_refused);
+    $display("splices %0d discard, %0d release, %0d pushout; %0d link waits on hold",
+             count_splices[0], count_splices[1], count_splices[2], count_held_waits);
+    $display("peak %0d cells queued, %0d cycles with no free cell", peak_queued, count_buffer_full);
+    if (errors == 0) $display("TEST PASSED after %0d cycles", cycle_count);
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

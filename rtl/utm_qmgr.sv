@@ -1,0 +1,451 @@
+// Per-queue doubly linked packet lists and the descriptor RAM
+//
+// We keep the ends, end lengths and counts of every queue in flops, and each
+// packet's neighbours and last cell in the descriptor RAM at its first cell.
+// One operation starts per cycle. A link updates the registers at once and
+// queues two descriptor writes, while a pop or an unlink-tail reads its
+// descriptor and updates the registers a cycle later, holding off other
+// operations on that queue meanwhile. Pending writes are forwarded to the
+// reads, so every operation sees the lists as the previous one left them.
+module utm_qmgr
+  import utm_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+          utm_qlink_if.qmgr  qlink,
+          utm_pop_if.qmgr    pop,
+          utm_unlink_if.qmgr unlink,
+          utm_pkt_if.qmgr    pkt,
+          utm_class_if.user  cls,
+          utm_qstate_if.qmgr qstate
+);
+
+  typedef struct packed {
+    cell_t next;
+    len_t  next_length;
+    cell_t prev;
+    len_t  prev_length;
+    cell_t last;
+  } desc_t;
+
+  localparam int unsigned DescWidth = $bits(desc_t);
+  localparam int unsigned WriteDepth = 4;
+  localparam int unsigned SlackWidth = CountWidth + 1;
+
+  localparam desc_t NextMask = '{
+      next: '1,
+      next_length: '1,
+      prev: '0,
+      prev_length: '0,
+      last: '0
+  };
+
+  typedef enum logic [1:0] {
+    OpLink,
+    OpPop,
+    OpUnlink
+  } op_e;
+
+  // Queue registers
+  cell_t                        head               [NumQueues];
+  len_t                         head_length        [NumQueues];
+  cell_t                        tail               [NumQueues];
+  len_t                         tail_length        [NumQueues];
+  count_t                       pkt_count          [NumQueues];
+  count_t                       cell_count         [NumQueues];
+
+  // Arbitration
+  logic                         busy;
+  queue_t                       busy_queue;
+  logic                         link_eligible;
+  logic                         pop_eligible;
+  logic                         unlink_eligible;
+  logic                         link_go;
+  logic                         pop_go;
+  logic                         unlink_go;
+  op_e                          last_op;
+
+  // Link
+  queue_t                       link_queue;
+  logic                         link_into_empty;
+  pkt_cells_t                   link_cells;
+
+  // Pop checks
+  queue_t                       pop_queue;
+  class_t                       pop_class;
+  pkt_cells_t                   pop_cells;
+  logic                         pop_limited;
+  logic signed [SlackWidth-1:0] slack_pending;
+  logic signed [SlackWidth-1:0] slack_left;
+  logic                         pop_fits;
+  logic                         pop_accept;
+
+  // Unlink checks
+  queue_t                       unlink_queue;
+  logic                         unlink_accept;
+
+  // Descriptor read in flight
+  logic                         stage_valid;
+  logic                         stage_unlink;
+  logic                         stage_accepted;
+  logic                         stage_single;
+  logic                         stage_limited;
+  queue_t                       stage_queue;
+  cell_t                        stage_first;
+  len_t                         stage_length;
+  desc_t                        stage_forward_data;
+  desc_t                        stage_forward_mask;
+  desc_t                        read_desc;
+  pkt_cells_t                   stage_cells;
+  logic                         stage_pop_done;
+  logic                         stage_unlink_done;
+
+  // Descriptor RAM and write queue
+  logic                         read_valid;
+  cell_t                        read_addr;
+  desc_t                        ram_rd_data;
+  logic        [           1:0] write_valid;
+  cell_t                        write_addr         [        2];
+  logic        [ DescWidth-1:0] write_data         [        2];
+  logic        [ DescWidth-1:0] write_mask         [        2];
+  logic                         write_room;
+  logic        [ DescWidth-1:0] forward_data;
+  logic        [ DescWidth-1:0] forward_mask;
+  logic                         ram_wr_en;
+  cell_t                        ram_wr_addr;
+  logic        [ DescWidth-1:0] ram_wr_data;
+  logic        [ DescWidth-1:0] ram_wr_mask;
+
+  // Reported operations
+  logic                         slack_charged_done;
+
+  // Queue held by a descriptor read
+  assign busy = stage_valid && stage_accepted;
+  assign busy_queue = stage_queue;
+
+  assign link_queue = qlink.queue;
+  assign pop_queue = pop.queue;
+  assign unlink_queue = unlink.queue;
+
+  assign link_eligible = qlink.valid && !cls.link_hold[cls.queue_class[link_queue]] &&
+      write_room && !(busy && (busy_queue == link_queue));
+  assign pop_eligible = pop.valid && !(busy && (busy_queue == pop_queue));
+  assign unlink_eligible = unlink.valid && !(busy && (busy_queue == unlink_queue));
+
+  // Round-robin pick of one operation
+  always_comb begin
+    link_go   = 1'b0;
+    pop_go    = 1'b0;
+    unlink_go = 1'b0;
+    unique case (last_op)
+      OpLink: begin
+        if (pop_eligible) pop_go = 1'b1;
+        else if (unlink_eligible) unlink_go = 1'b1;
+        else if (link_eligible) link_go = 1'b1;
+      end
+      OpPop: begin
+        if (unlink_eligible) unlink_go = 1'b1;
+        else if (link_eligible) link_go = 1'b1;
+        else if (pop_eligible) pop_go = 1'b1;
+      end
+      default: begin
+        if (link_eligible) link_go = 1'b1;
+        else if (pop_eligible) pop_go = 1'b1;
+        else if (unlink_eligible) unlink_go = 1'b1;
+      end
+    endcase
+    if (!rst_n) begin
+      link_go   = 1'b0;
+      pop_go    = 1'b0;
+      unlink_go = 1'b0;
+    end
+  end
+
+  assign qlink.ready = link_go;
+  assign pop.ready = pop_go;
+  assign unlink.ready = unlink_go;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_op <= OpUnlink;
+    end else if (link_go) begin
+      last_op <= OpLink;
+    end else if (pop_go) begin
+      last_op <= OpPop;
+    end else if (unlink_go) begin
+      last_op <= OpUnlink;
+    end
+  end
+
+  // Link writes
+  assign link_into_empty = (pkt_count[link_queue] == '0);
+  assign link_cells = cells_of(qlink.length);
+
+  always_comb begin
+    desc_t entry;
+    desc_t update;
+    entry = '{
+        next: '0,
+        next_length: '0,
+        prev: tail[link_queue],
+        prev_length: tail_length[link_queue],
+        last: qlink.last
+    };
+    update = '{
+        next: qlink.first,
+        next_length: qlink.length,
+        prev: '0,
+        prev_length: '0,
+        last: '0
+    };
+    write_valid[0] = link_go;
+    write_valid[1] = link_go && !link_into_empty;
+    write_addr[0] = qlink.first;
+    write_addr[1] = tail[link_queue];
+    write_data[0] = entry;
+    write_data[1] = update;
+    write_mask[0] = '1;
+    write_mask[1] = NextMask;
+  end
+
+  // Pop slack check
+  assign pop_class   = cls.queue_class[pop_queue];
+  assign pop_cells   = cells_of(head_length[pop_queue]);
+  assign pop_limited = cls.slack_active && (pop_class < cls.slack_class);
+
+  // A pop checked against the slack is not yet in the slack register until
+  // admission has seen its strobe, so we take it off here until then.
+  always_comb begin
+    slack_pending = '0;
+    if (stage_valid && !stage_unlink && stage_accepted && stage_limited) begin
+      slack_pending = SlackWidth'(stage_cells);
+    end
+    if (slack_charged_done) begin
+      slack_pending = slack_pending + SlackWidth'(qstate.pop_cells);
+    end
+  end
+
+  assign slack_left = cls.slack_cells - slack_pending;
+  assign pop_fits = !pop_limited || ($signed(
+      {{(SlackWidth - PktCellsWidth) {1'b0}}, pop_cells}
+  ) <= slack_left);
+  assign pop_accept = (pkt_count[pop_queue] != '0) && pop_fits;
+
+  // Unlink check
+  assign unlink_accept = (pkt_count[unlink_queue] != '0) && (tail[unlink_queue] == unlink.victim);
+
+  // The read is issued before the checks settle, so that the slack compare
+  // stays off the RAM enables. A refused operation ignores its data.
+  assign read_valid = pop_go || unlink_go;
+  assign read_addr = pop_go ? head[pop_queue] : tail[unlink_queue];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid    <= 1'b0;
+      stage_accepted <= 1'b0;
+    end else begin
+      stage_valid    <= pop_go || unlink_go;
+      stage_accepted <= (pop_go && pop_accept) || (unlink_go && unlink_accept);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_go || unlink_go) begin
+      stage_unlink <= unlink_go;
+      stage_queue <= pop_go ? pop_queue : unlink_queue;
+      stage_first <= read_addr;
+      stage_length <= pop_go ? head_length[pop_queue] : tail_length[unlink_queue];
+      stage_cells <= pop_go ? pop_cells : cells_of(tail_length[unlink_queue]);
+      stage_single       <= pop_go ? (pkt_count[pop_queue] == count_t'(1)) :
+                                     (pkt_count[unlink_queue] == count_t'(1));
+      stage_limited <= pop_go && pop_limited;
+      stage_forward_data <= forward_data;
+      stage_forward_mask <= forward_mask;
+    end
+  end
+
+  assign read_desc = (ram_rd_data & ~stage_forward_mask) | (stage_forward_data & stage_forward_mask);
+  assign stage_pop_done = stage_valid && !stage_unlink && stage_accepted;
+  assign stage_unlink_done = stage_valid && stage_unlink && stage_accepted;
+
+  // Queue registers
+  for (genvar q = 0; q < NumQueues; q++) begin : g_queue
+    logic link_here;
+    logic remove_here;
+
+    assign link_here   = link_go && (link_queue == queue_t'(q));
+    assign remove_here = (stage_pop_done || stage_unlink_done) && (stage_queue == queue_t'(q));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        head[q]        <= '0;
+        head_length[q] <= '0;
+        tail[q]        <= '0;
+        tail_length[q] <= '0;
+        pkt_count[q]   <= '0;
+        cell_count[q]  <= '0;
+      end else if (link_here) begin
+        if (pkt_count[q] == '0) begin
+          head[q]        <= qlink.first;
+          head_length[q] <= qlink.length;
+        end
+        tail[q]        <= qlink.first;
+        tail_length[q] <= qlink.length;
+        pkt_count[q]   <= pkt_count[q] + 1'b1;
+        cell_count[q]  <= cell_count[q] + count_t'(link_cells);
+      end else if (remove_here) begin
+        if (!stage_single && !stage_unlink) begin
+          head[q]        <= read_desc.next;
+          head_length[q] <= read_desc.next_length;
+        end
+        if (!stage_single && stage_unlink) begin
+          tail[q]        <= read_desc.prev;
+          tail_length[q] <= read_desc.prev_length;
+        end
+        pkt_count[q]  <= pkt_count[q] - 1'b1;
+        cell_count[q] <= cell_count[q] - count_t'(stage_cells);
+      end
+    end
+  end
+
+  // Outcomes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pop.done           <= 1'b0;
+      pop.accepted       <= 1'b0;
+      unlink.done        <= 1'b0;
+      unlink.accepted    <= 1'b0;
+      pkt.valid          <= 1'b0;
+      qstate.link_done   <= 1'b0;
+      qstate.pop_done    <= 1'b0;
+      qstate.unlink_done <= 1'b0;
+      slack_charged_done <= 1'b0;
+    end else begin
+      pop.done           <= stage_valid && !stage_unlink;
+      pop.accepted       <= stage_pop_done;
+      unlink.done        <= stage_valid && stage_unlink;
+      unlink.accepted    <= stage_unlink_done;
+      pkt.valid          <= stage_pop_done;
+      qstate.link_done   <= link_go;
+      qstate.pop_done    <= stage_pop_done;
+      qstate.unlink_done <= stage_unlink_done;
+      slack_charged_done <= stage_pop_done && stage_limited;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_go) begin
+      qstate.link_queue <= link_queue;
+      qstate.link_cells <= link_cells;
+    end
+    if (stage_pop_done) begin
+      pkt.desc <= '{
+          first: stage_first,
+          last: read_desc.last,
+          length: stage_length,
+          queue: stage_queue,
+          klass: cls.queue_class[stage_queue]
+      };
+      qstate.pop_queue <= stage_queue;
+      qstate.pop_cells <= stage_cells;
+    end
+    if (stage_unlink_done) begin
+      qstate.unlink_queue  <= stage_queue;
+      qstate.unlink_cells  <= stage_cells;
+      unlink.victim_first  <= stage_first;
+      unlink.victim_last   <= read_desc.last;
+      unlink.victim_length <= stage_length;
+    end
+  end
+
+  // Published queue state
+  for (genvar q = 0; q < NumQueues; q++) begin : g_publish
+    assign qstate.nonempty[q] = (pkt_count[q] != '0);
+    assign qstate.head[q] = head[q];
+    assign qstate.head_length[q] = head_length[q];
+    assign qstate.tail[q] = tail[q];
+    assign qstate.tail_length[q] = tail_length[q];
+    assign qstate.pkt_count[q] = pkt_count[q];
+    assign qstate.cell_count[q] = cell_count[q];
+  end
+
+  // Packet being written
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      qstate.writing_valid <= 1'b0;
+      qstate.writing_first <= '0;
+    end else if (qlink.open_valid) begin
+      qstate.writing_valid <= 1'b1;
+      qstate.writing_first <= qlink.open_first;
+    end else if (link_go && (qlink.first == qstate.writing_first)) begin
+      qstate.writing_valid <= 1'b0;
+    end
+  end
+
+  // Packets being read, up to two
+  always_ff @(posedge clk) begin
+    logic [1:0] reading_next;
+    if (!rst_n) begin
+      qstate.reading_valid <= '0;
+      qstate.reading_first[0] <= '0;
+      qstate.reading_first[1] <= '0;
+    end else begin
+      reading_next = qstate.reading_valid;
+      if (pkt.released) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (qstate.reading_valid[slot] && (qstate.reading_first[slot] == pkt.released_first)) begin
+            reading_next[slot] = 1'b0;
+          end
+        end
+      end
+      if (stage_pop_done) begin
+        if (!reading_next[0]) begin
+          reading_next[0] = 1'b1;
+          qstate.reading_first[0] <= stage_first;
+        end else begin
+          reading_next[1] = 1'b1;
+          qstate.reading_first[1] <= stage_first;
+        end
+      end
+      qstate.reading_valid <= reading_next;
+    end
+  end
+
+  // Descriptor storage
+  utm_qmgr_wbuf #(
+      .Depth    (WriteDepth),
+      .AddrWidth(CellWidth),
+      .Width    (DescWidth)
+  ) u_wbuf (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (write_valid),
+      .push_addr   (write_addr),
+      .push_data   (write_data),
+      .push_mask   (write_mask),
+      .room_for_two(write_room),
+      .read_valid  (read_valid),
+      .read_addr   (read_addr),
+      .forward_data(forward_data),
+      .forward_mask(forward_mask),
+      .ram_wr_en   (ram_wr_en),
+      .ram_wr_addr (ram_wr_addr),
+      .ram_wr_data (ram_wr_data),
+      .ram_wr_mask (ram_wr_mask)
+  );
+
+  utm_ram_1r1w #(
+      .Depth(NumCells),
+      .Width(DescWidth)
+  ) u_desc_ram (
+      .clk    (clk),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data),
+      .wr_mask(ram_wr_mask),
+      .rd_en  (read_valid),
+      .rd_addr(read_addr),
+      .rd_data(ram_rd_data)
+  );
+
+endmodule
