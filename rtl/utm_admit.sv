@@ -25,7 +25,9 @@ module utm_admit
   localparam int unsigned SumWidth = CountWidth + 6;
   localparam int unsigned QueueShift = $clog2(NumQueues / NumClasses);
   localparam int unsigned AudioClass = NumClasses - 1;
+`ifndef UTM_SMALL
   localparam int unsigned VideoClass = 5;
+`endif
 
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [CountWidth:0] excess_t;
