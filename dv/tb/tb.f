@@ -1,6 +1,7 @@
 // Top-level testbench and the design under test, paths relative to this list (read with -F)
 -F ../../rtl/sim_macros.f
 -F ../../rtl/utm_top.f
+-F ../sva.f
 utm_tb_if.sv
 utm_tb_pkg.sv
 utm_tb_env.sv
