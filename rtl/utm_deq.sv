@@ -268,10 +268,11 @@ module utm_deq
 
   // Ask when the beats left after this cycle are within the lookahead. The
   // queue manager tracks only two packets being read, so we never ask while
-  // two are unreleased.
+  // two are unreleased. Nor do we ask while a packet waits to start, because
+  // the next handoff would overwrite it.
   assign want = (drain ? (unsent <= unsent_t'(cfg.port.lookahead) + 1'b1) :
                          (unsent <= unsent_t'(cfg.port.lookahead))) &&
-      ((unreleased - 2'(release_done)) <= 2'd1);
+      ((unreleased - 2'(release_done)) <= 2'd1) && !waiting;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
