@@ -395,17 +395,23 @@ module utm_admit
   end
 
   // Decision
-  sum_t cells;
-  logic total_fit;
-  logic decide_admit;
-  logic decide_run;
-  logic decide_lossless_drop;
-  count_t shortfall;
-  sum_t run_slack;
+  sum_t                    cells;
+  logic                    total_fit;
+  logic                    decide_admit;
+  logic                    decide_run;
+  logic                    decide_lossless_drop;
+  count_t                  shortfall;
+  sum_t                    run_slack;
 
-  logic [NumClasses-1:0] arrival_lower;
+  logic   [NumClasses-1:0] arrival_lower;
+  logic                    pop_below;
+  sum_t                    slack_after_pop;
 
   assign arrival_lower = lower_classes(arrival_class, lossless);
+
+  // Every pop below the arrival spends slack, lossless classes included
+  assign pop_below = qstate.pop_done && (pop_class < arrival_class);
+  assign slack_after_pop = slack - sum_t'(qstate.pop_cells);
   assign cells = sum_t'(arrival_cells);
   assign total_fit = sum_t'(total) + cells - sum_t'(NumCells) <= 0;
 
@@ -551,8 +557,8 @@ module utm_admit
         lossless_drop_q <= decide_lossless_drop;
         deficit_q <= shortfall;
         slack <= run_slack;
-      end else if (state == Run && qstate.pop_done && arrival_lower[pop_class]) begin
-        slack <= slack - sum_t'(qstate.pop_cells);
+      end else if (state == Run && pop_below) begin
+        slack <= slack_after_pop;
       end
 
       if (rebase) begin
@@ -593,9 +599,10 @@ module utm_admit
       cls.link_hold = arrival_lower;
       cls.slack_active = 1'b1;
     end
-    // The pop checked last cycle shows up only now, so we take any pop out at once
+    // The pop checked last cycle shows up only now, so we take it out at once.
+    // The select sits after the subtract to keep the class lookup off the carry chain.
     if (state == Run) begin
-      cls.slack_cells = (CountWidth + 1)'(slack - (qstate.pop_done ? sum_t'(qstate.pop_cells) : '0));
+      cls.slack_cells = (CountWidth + 1)'(pop_below ? slack_after_pop : slack);
     end
   end
 

@@ -13,7 +13,9 @@ interface utm_class_if;
   // Links into queues of held classes wait
   logic [NumClasses-1:0] link_hold;
 
-  // Pops of classes below slack_class must fit in slack_cells while slack_active
+  // Pops of classes below slack_class must fit in slack_cells while slack_active.
+  // The queue manager checks a pop in the cycle before its pop_done strobe, and
+  // slack_cells already excludes the pop strobed in the same cycle.
   logic slack_active;
   class_t slack_class;
   logic signed [CountWidth:0] slack_cells;

@@ -6,7 +6,9 @@
 // queues two descriptor writes, while a pop or an unlink-tail reads its
 // descriptor and updates the registers a cycle later, holding off other
 // operations on that queue meanwhile. Pending writes are forwarded to the
-// reads, so every operation sees the lists as the previous one left them.
+// reads, so every operation sees the lists as the previous one left them. A
+// pop is checked against the pushout slack in its descriptor cycle, the cycle
+// before its strobe, which is when admission expects it.
 module utm_qmgr
   import utm_pkg::*;
 (
@@ -30,7 +32,6 @@ module utm_qmgr
 
   localparam int unsigned DescWidth = $bits(desc_t);
   localparam int unsigned WriteDepth = 4;
-  localparam int unsigned SlackWidth = CountWidth + 1;
 
   localparam desc_t NextMask = '{
       next: '1,
@@ -47,80 +48,74 @@ module utm_qmgr
   } op_e;
 
   // Queue registers
-  cell_t                        head               [NumQueues];
-  len_t                         head_length        [NumQueues];
-  cell_t                        tail               [NumQueues];
-  len_t                         tail_length        [NumQueues];
-  count_t                       pkt_count          [NumQueues];
-  count_t                       cell_count         [NumQueues];
+  cell_t                      head               [NumQueues];
+  len_t                       head_length        [NumQueues];
+  cell_t                      tail               [NumQueues];
+  len_t                       tail_length        [NumQueues];
+  count_t                     pkt_count          [NumQueues];
+  count_t                     cell_count         [NumQueues];
 
   // Arbitration
-  logic                         busy;
-  queue_t                       busy_queue;
-  logic                         link_eligible;
-  logic                         pop_eligible;
-  logic                         unlink_eligible;
-  logic                         link_go;
-  logic                         pop_go;
-  logic                         unlink_go;
-  op_e                          last_op;
+  logic                       busy;
+  queue_t                     busy_queue;
+  logic                       link_eligible;
+  logic                       pop_eligible;
+  logic                       unlink_eligible;
+  logic                       link_go;
+  logic                       pop_go;
+  logic                       unlink_go;
+  op_e                        last_op;
 
   // Link
-  queue_t                       link_queue;
-  logic                         link_into_empty;
-  pkt_cells_t                   link_cells;
+  queue_t                     link_queue;
+  logic                       link_into_empty;
+  pkt_cells_t                 link_cells;
 
   // Pop checks
-  queue_t                       pop_queue;
-  class_t                       pop_class;
-  pkt_cells_t                   pop_cells;
-  logic                         pop_limited;
-  logic signed [SlackWidth-1:0] slack_pending;
-  logic signed [SlackWidth-1:0] slack_left;
-  logic                         pop_fits;
-  logic                         pop_accept;
+  queue_t                     pop_queue;
+  pkt_cells_t                 pop_cells;
+  logic                       pop_limited;
+  logic                       pop_fits;
 
   // Unlink checks
-  queue_t                       unlink_queue;
-  logic                         unlink_accept;
+  queue_t                     unlink_queue;
+  logic                       unlink_accept;
 
   // Descriptor read in flight
-  logic                         stage_valid;
-  logic                         stage_unlink;
-  logic                         stage_accepted;
-  logic                         stage_single;
-  logic                         stage_limited;
-  queue_t                       stage_queue;
-  cell_t                        stage_first;
-  len_t                         stage_length;
-  desc_t                        stage_forward_data;
-  desc_t                        stage_forward_mask;
-  desc_t                        read_desc;
-  pkt_cells_t                   stage_cells;
-  logic                         stage_pop_done;
-  logic                         stage_unlink_done;
+  logic                       stage_valid;
+  logic                       stage_unlink;
+  logic                       stage_allowed;
+  logic                       stage_accepted;
+  class_t                     stage_class;
+  logic                       stage_single;
+  queue_t                     stage_queue;
+  cell_t                      stage_first;
+  len_t                       stage_length;
+  desc_t                      stage_forward_data;
+  desc_t                      stage_forward_mask;
+  desc_t                      read_desc;
+  pkt_cells_t                 stage_cells;
+  logic                       stage_pop_done;
+  logic                       stage_unlink_done;
 
   // Descriptor RAM and write queue
-  logic                         read_valid;
-  cell_t                        read_addr;
-  desc_t                        ram_rd_data;
-  logic        [           1:0] write_valid;
-  cell_t                        write_addr         [        2];
-  logic        [ DescWidth-1:0] write_data         [        2];
-  logic        [ DescWidth-1:0] write_mask         [        2];
-  logic                         write_room;
-  logic        [ DescWidth-1:0] forward_data;
-  logic        [ DescWidth-1:0] forward_mask;
-  logic                         ram_wr_en;
-  cell_t                        ram_wr_addr;
-  logic        [ DescWidth-1:0] ram_wr_data;
-  logic        [ DescWidth-1:0] ram_wr_mask;
+  logic                       read_valid;
+  cell_t                      read_addr;
+  desc_t                      ram_rd_data;
+  logic       [          1:0] write_valid;
+  cell_t                      write_addr         [        2];
+  logic       [DescWidth-1:0] write_data         [        2];
+  logic       [DescWidth-1:0] write_mask         [        2];
+  logic                       write_room;
+  logic       [DescWidth-1:0] forward_data;
+  logic       [DescWidth-1:0] forward_mask;
+  logic                       ram_wr_en;
+  cell_t                      ram_wr_addr;
+  logic       [DescWidth-1:0] ram_wr_data;
+  logic       [DescWidth-1:0] ram_wr_mask;
 
-  // Reported operations
-  logic                         slack_charged_done;
-
-  // Queue held by a descriptor read
-  assign busy = stage_valid && stage_accepted;
+  // Queue held by a descriptor read, whatever its slack check gives
+  assign busy = stage_valid && stage_allowed;
   assign busy_queue = stage_queue;
 
   assign link_queue = qlink.queue;
@@ -208,44 +203,22 @@ module utm_qmgr
     write_mask[1] = NextMask;
   end
 
-  // Pop slack check
-  assign pop_class   = cls.queue_class[pop_queue];
-  assign pop_cells   = cells_of(head_length[pop_queue]);
-  assign pop_limited = cls.slack_active && (pop_class < cls.slack_class);
-
-  // A pop checked against the slack is not yet in the slack register until
-  // admission has seen its strobe, so we take it off here until then.
-  always_comb begin
-    slack_pending = '0;
-    if (stage_valid && !stage_unlink && stage_accepted && stage_limited) begin
-      slack_pending = SlackWidth'(stage_cells);
-    end
-    if (slack_charged_done) begin
-      slack_pending = slack_pending + SlackWidth'(qstate.pop_cells);
-    end
-  end
-
-  assign slack_left = cls.slack_cells - slack_pending;
-  assign pop_fits = !pop_limited || ($signed(
-      {{(SlackWidth - PktCellsWidth) {1'b0}}, pop_cells}
-  ) <= slack_left);
-  assign pop_accept = (pkt_count[pop_queue] != '0) && pop_fits;
+  assign pop_cells = cells_of(head_length[pop_queue]);
 
   // Unlink check
   assign unlink_accept = (pkt_count[unlink_queue] != '0) && (tail[unlink_queue] == unlink.victim);
 
-  // The read is issued before the checks settle, so that the slack compare
-  // stays off the RAM enables. A refused operation ignores its data.
+  // The read is issued before any check, and a refused operation ignores its data
   assign read_valid = pop_go || unlink_go;
   assign read_addr = pop_go ? head[pop_queue] : tail[unlink_queue];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid    <= 1'b0;
-      stage_accepted <= 1'b0;
+      stage_valid   <= 1'b0;
+      stage_allowed <= 1'b0;
     end else begin
-      stage_valid    <= pop_go || unlink_go;
-      stage_accepted <= (pop_go && pop_accept) || (unlink_go && unlink_accept);
+      stage_valid   <= pop_go || unlink_go;
+      stage_allowed <= (pop_go && (pkt_count[pop_queue] != '0)) || (unlink_go && unlink_accept);
     end
   end
 
@@ -258,11 +231,18 @@ module utm_qmgr
       stage_cells <= pop_go ? pop_cells : cells_of(tail_length[unlink_queue]);
       stage_single       <= pop_go ? (pkt_count[pop_queue] == count_t'(1)) :
                                      (pkt_count[unlink_queue] == count_t'(1));
-      stage_limited <= pop_go && pop_limited;
+      stage_class <= cls.queue_class[pop_queue];
       stage_forward_data <= forward_data;
       stage_forward_mask <= forward_mask;
     end
   end
+
+  // Pop slack check, against the slack left after the pop strobed in this cycle
+  assign pop_limited = !stage_unlink && cls.slack_active && (stage_class < cls.slack_class);
+  assign pop_fits = !pop_limited || ($signed(
+      {{(CountWidth + 1 - PktCellsWidth) {1'b0}}, stage_cells}
+  ) <= cls.slack_cells);
+  assign stage_accepted = stage_allowed && pop_fits;
 
   assign read_desc = (ram_rd_data & ~stage_forward_mask) | (stage_forward_data & stage_forward_mask);
   assign stage_pop_done = stage_valid && !stage_unlink && stage_accepted;
@@ -319,7 +299,6 @@ module utm_qmgr
       qstate.link_done   <= 1'b0;
       qstate.pop_done    <= 1'b0;
       qstate.unlink_done <= 1'b0;
-      slack_charged_done <= 1'b0;
     end else begin
       pop.done           <= stage_valid && !stage_unlink;
       pop.accepted       <= stage_pop_done;
@@ -329,7 +308,6 @@ module utm_qmgr
       qstate.link_done   <= link_go;
       qstate.pop_done    <= stage_pop_done;
       qstate.unlink_done <= stage_unlink_done;
-      slack_charged_done <= stage_pop_done && stage_limited;
     end
   end
 

@@ -11,7 +11,9 @@ interface utm_qstate_if;
   count_t pkt_count[NumQueues];
   count_t cell_count[NumQueues];
 
-  // Completed operations, one-cycle strobes with the queue and cells moved
+  // Completed operations, one-cycle strobes with the queue and cells moved.
+  // Each strobe comes in the cycle after its check against link_hold or the pop
+  // slack, so admission folds every operation checked before a decision into E.
   logic link_done;
   queue_t link_queue;
   pkt_cells_t link_cells;

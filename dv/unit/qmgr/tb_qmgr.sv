@@ -106,9 +106,12 @@ module tb;
   int slack_register;
   int slack_true;
   int slack_debit;
-  int slack_debit_new;
   int slack_timer;
   int hold_timer[NumClasses];
+
+  // Pop taken last cycle, checked against the slack in this one
+  bit pop_checking;
+  int pop_checking_queue;
 
   // Marks expected
   bit writing_valid;
@@ -236,8 +239,8 @@ module tb;
     slack_register = 0;
     slack_true = 0;
     slack_debit = 0;
-    slack_debit_new = 0;
     slack_timer = 0;
+    pop_checking = 0;
     link_hold = '0;
     foreach (hold_timer[k]) hold_timer[k] = 0;
     free_starved = 0;
@@ -302,6 +305,31 @@ module tb;
     end
     if (taken > 1) fail("more than one queue operation taken in one cycle");
 
+    // The pop taken last cycle goes first, as no other operation can reach its queue
+    if (pop_checking) begin
+      Expectation e = new();
+      int q = pop_checking_queue;
+      e.queue = q;
+      e.accepted = 0;
+      if (queues.size(q) != 0) begin
+        int need = int'(cells_of(queues.head(q).length));
+        e.limited = seen.slack_active && (int'(queue_class[q]) < seen.slack_class);
+        if (!e.limited || need <= slack_true) begin
+          e.accepted = 1;
+          e.pkt = queues.take_head(q);
+          if (e.limited) slack_true -= need;
+          count_pops++;
+        end else begin
+          count_pops_slack++;
+        end
+      end else begin
+        count_pops_empty++;
+      end
+      e.view = queues.view(q);
+      pop_expect.push_back(e);
+      pop_checking = 0;
+    end
+
     if (seen.take) begin
       cell_t one[$];
       one.push_back(seen.take_cell);
@@ -351,26 +379,8 @@ module tb;
     end
 
     if (seen.pop) begin
-      Expectation e = new();
-      int q = seen.pop_queue;
-      e.queue = q;
-      e.accepted = 0;
-      if (queues.size(q) != 0) begin
-        int need = int'(cells_of(queues.head(q).length));
-        e.limited = seen.slack_active && (int'(queue_class[q]) < seen.slack_class);
-        if (!e.limited || need <= slack_true) begin
-          e.accepted = 1;
-          e.pkt = queues.take_head(q);
-          if (e.limited) slack_true -= need;
-          count_pops++;
-        end else begin
-          count_pops_slack++;
-        end
-      end else begin
-        count_pops_empty++;
-      end
-      e.view = queues.view(q);
-      pop_expect.push_back(e);
+      pop_checking = 1;
+      pop_checking_queue = seen.pop_queue;
     end
 
     if (seen.unlink) begin
@@ -483,7 +493,7 @@ module tb;
               )) begin
             fail($sformatf("pop_done strobe wrong for queue %0d", e.queue));
           end
-          if (e.limited) slack_debit_new += int'(cells_of(e.pkt.length));
+          if (e.limited) slack_debit += int'(cells_of(e.pkt.length));
           if (trace)
             $display("%0d handoff %0d..%0d %p", cycle_count, e.pkt.first, e.pkt.last, e.pkt.cells);
           owner.move(e.pkt.cells, CellQueued, CellReading, "pop");
@@ -554,7 +564,8 @@ module tb;
   endfunction
 
   function automatic bit settled();
-    return link_expect.size() == 0 && pop_expect.size() == 0 && unlink_expect.size() == 0;
+    return !pop_checking && link_expect.size() == 0 && pop_expect.size() == 0 &&
+        unlink_expect.size() == 0;
   endfunction
 
   // State seen in this cycle
@@ -623,10 +634,9 @@ module tb;
 
   // Admission stand-in: holds, pop slack and its debits
   function automatic void admission_step();
-    // Debits reach the register the cycle after the strobe
+    // Debits reach the slack in the cycle of their strobe
     slack_register -= slack_debit;
-    slack_debit = slack_debit_new;
-    slack_debit_new = 0;
+    slack_debit = 0;
     if (!agents_on) return;
     for (int k = 0; k < NumClasses; k++) begin
       if (hold_timer[k] > 0) begin
@@ -726,7 +736,7 @@ module tb;
   endfunction
 
   function automatic void scheduler_drive();
-    int outstanding = pop_expect.size();
+    int outstanding = pop_expect.size() + int'(pop_checking);
     if (!scheduler_active) begin
       bit room = (deq_list.size() + outstanding) < 2;
       if (rng.chance(pop_wait_done)) room = room && (outstanding == 0);

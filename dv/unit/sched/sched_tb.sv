@@ -110,6 +110,8 @@ module sched_tb;
   task automatic publish();
     cfg.egr_pending <= pending;
     next.req <= request;
+    qstate.unlink_done <= 1'b0;
+    qstate.unlink_queue <= '0;
     if (!pins_stale) return;
     pins_stale = 0;
     for (int q = 0; q < NumQueues; q++) begin
