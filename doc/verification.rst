@@ -113,6 +113,43 @@ Checks
                                  in reset.
    ============================  ================================================
 
+Cover points
+------------
+
+The model and the bus models sample covergroups, declared in the model's
+package, at the events below. ``make coverage`` merges them over the test list
+under Verilator and fails when a bin is never hit. Pairs that cannot occur,
+such as a lossless class that evicts, have no bin of their own, because
+Verilator does not support excluding bins from a cross. The string counters
+that each test prints at its end are kept for the tests' own checks.
+
+.. table:: Covergroups
+
+   ==================  ===================================================  ====================================
+   Covergroup          Bins                                                 Sampled at
+   ==================  ===================================================  ====================================
+   admission_cg        admit and drop of a lossless class, admit, evict     every decision, its first outcome
+                       and no-room drop of a pushout class, admit and
+                       drop of a lossy class, drop for the declared
+                       length, decision with a negative F
+   victim_cg           victim of class 0 to 4, runs of one, two to eight    every victim
+                       and nine or more victims
+   pushout_egress_cg   run with a release open, run with a pop open         every run
+   pause_tx_cg         XOFF, XON                                            every edge of a ``pause_tx`` bit
+   pause_rx_cg         audio masked, another class masked                   every choice that passes a masked
+                                                                            class holding a linked packet
+   length_error_cg     short, long, TLAST early, TLAST late, wrong TKEEP    every packet with a length error
+   map_walk_cg         cells moved, under traffic, during XOFF              every COMMIT that changes the map
+   commit_cg           applied, refused                                     every COMMIT
+   size_cg             64 and 9,216 bytes                                   every packet that leaves
+   backpressure_cg     first, inner and last beat held by TREADY            every beat held
+   reset_cg            reset inside an ingress packet, inside an egress     every reset
+                       packet
+   ==================  ===================================================  ====================================
+
+Refused pops and unlinks are not seen at the ports, so a pushout run that
+meets a pop or release of the running egress stands in for them.
+
 Tests
 -----
 
@@ -121,73 +158,93 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
 
 .. table:: Tests and what they cover
 
-   =======================  ==========================================================  ===============================
-   Test                     Feature or corner case                                      Cover points or pass figure
-   =======================  ==========================================================  ===============================
-   smoke                    Twelve packets on one queue                                 every packet out and checked
-   random_backpressure      1,500 random packets on all queues, random TREADY and       decisions with several outcomes,
-                            valid gaps, buffer overloaded, TUSER class mismatches       mid-traffic reads
-   length_errors            Declared length under 64 and over 9,216, TLAST early and    LENGTH_ERRORS, ERROR bit, irq
-                            late, wrong last TKEEP, among good packets of one queue
-   full_buffer              Fill past every pool with the egress paused, drain, fill    threshold, no-room and lossless
-                            again to at least every reserve                             drops, pushout
-   one_packet_queues        Every queue with one packet, and a link meeting the pop     link and pop pending at a
-                            of the only packet of a queue (150 times)                   decision
-   packet_sizes             64 to 96, 120 to 136 and 9,184 to 9,216 bytes, 1,500,      every last-beat fill
-                            1,518
-   reset_traffic            Reset in mid-traffic three times, then an ingress beat,     ID read in the first cycle,
-                            an APB read and TREADY in the first cycle after             beat taken in that cycle
-   random_init              Random start state of every flop and RAM, short reset       reset values, traffic after
-   map_rewrite              Two map COMMITs under traffic, one with packets waiting     occupancy per class after the
-                                                                                        walk
-   pushout                  Video evicting lower classes                                several victims, no-room drop
-   pushout_tail_arriving    A lower packet still being linked when a video arrival      decision with a link pending
-                            needs room, swept over 24 gaps
-   pushout_too_large        Arrivals larger than all evictable packets together         no-room drop with nothing
-                                                                                        evicted
-   pop_at_pushout           A one-packet lower queue popped around the pushout          decision with a pop pending
-                            decision that needs it, swept over 25 cycles
-   overclaim                Headroom lowered under the audio occupancy, a full queue    lossless drop, counters exact
-                            remapped into the lossless class
-   audio_pause_full         Link-partner pause on audio while its pool fills, source    XOFF seen, no audio drop
-                            honouring XOFF
-   audio_no_drop_<rate>     Audio bursts at 100 Mb/s, 2.5 Gb/s and 10 Gb/s with video   no audio drop, XOFF seen
-                            filling the rest of the buffer, XOFF delay 900 cycles
-   audio_latency_<rate>     Audio into an empty queue behind jumbo packets, port        latency under serialization of
-                            shaper at the port rate, burst 0                            9,216 bytes plus 100 cycles
-   video_storm              300 64-byte video packets back to back, each evicting one   four cycles per arrival
-                            64-byte packet
-   utilization_10g          Mixed sizes at 10 Gb/s, quantum 1,500 under the longest     0.99 of the wire
-                            packet
-   dwrr_shares              Four classes with quanta 1:2:3:4 over 10,000 packets,       class shares within 2 %, queue
-                            two queues of quanta 1:3 in one class                       within one packet and quantum
-   shaper_jumbo             100 Mb/s class shaper against jumbo packets, quantum        bytes within the rate plus
-                            1,500                                                       burst and two packets
-   registers                Reset values, PSLVERR cases, byte strobes, reserved bits,   COMMIT_REFUSED
-                            a refused COMMIT
-   =======================  ==========================================================  ===============================
+   ===========================  ==========================================================  ===============================
+   Test                         Feature or corner case                                      Cover points or pass figure
+   ===========================  ==========================================================  ===============================
+   smoke                        Twelve packets on one queue                                 every packet out and checked
+   random_backpressure          1,500 random packets on all queues, random TREADY and       decisions with several outcomes,
+                                valid gaps, buffer overloaded, TUSER class mismatches       mid-traffic reads
+   length_errors                Declared length under 64 and over 9,216, TLAST early and    LENGTH_ERRORS, ERROR bit, irq
+                                late, wrong last TKEEP, among good packets of one queue
+   full_buffer                  Fill past every pool with the egress paused, drain, fill    threshold, no-room and lossless
+                                again to at least every reserve                             drops, pushout
+   one_packet_queues            Every queue with one packet, and a link meeting the pop     link and pop pending at a
+                                of the only packet of a queue (150 times)                   decision
+   packet_sizes                 64 to 96, 120 to 136 and 9,184 to 9,216 bytes, 1,500,      every last-beat fill
+                                1,518
+   reset_traffic                Reset in mid-traffic three times, then an ingress beat,     ID read in the first cycle,
+                                an APB read and TREADY in the first cycle after             beat taken in that cycle
+   random_init                  Random start state of every flop and RAM, short reset       reset values, traffic after
+   map_rewrite                  Two map COMMITs under traffic, one with packets waiting     occupancy per class after the
+                                                                                            walk
+   pushout                      Video evicting lower classes                                several victims, no-room drop
+   pushout_tail_arriving        A lower packet still being linked when a video arrival      decision with a link pending
+                                needs room, swept over 24 gaps
+   pushout_too_large            Arrivals larger than all evictable packets together         no-room drop with nothing
+                                                                                            evicted
+   pop_at_pushout               A one-packet lower queue popped around the pushout          decision with a pop pending
+                                decision that needs it, swept over 25 cycles
+   overclaim                    Headroom lowered under the audio occupancy, a full queue    lossless drop, counters exact
+                                remapped into the lossless class
+   audio_pause_full             Link-partner pause on audio while its pool fills, source    XOFF seen, no audio drop
+                                honouring XOFF
+   audio_no_drop_<rate>         Audio bursts at 100 Mb/s, 2.5 Gb/s and 10 Gb/s with video   no audio drop, XOFF seen
+                                filling the rest of the buffer, XOFF delay 900 cycles
+   audio_latency_<rate>         Audio into an empty queue behind jumbo packets, port        latency under serialization of
+                                shaper at the port rate, burst 0                            9,216 bytes plus 100 cycles
+   video_storm                  300 64-byte video packets back to back, each evicting one   four cycles per arrival
+                                64-byte packet
+   utilization_10g              Mixed sizes at 10 Gb/s, quantum 1,500 under the longest     0.99 of the wire
+                                packet
+   dwrr_shares                  Four classes with quanta 1:2:3:4 over 10,000 packets,       class shares within 2 %, queue
+                                two queues of quanta 1:3 in one class                       within one packet and quantum
+   shaper_jumbo                 100 Mb/s class shaper against jumbo packets, quantum        bytes within the rate plus
+                                1,500                                                       burst and two packets
+   registers                    Reset values, PSLVERR cases, byte strobes, reserved bits,   COMMIT_REFUSED
+                                a refused COMMIT
+   video_storm_share            300 64-byte video packets back to back, each evicting one   at least 10 class-1 packets,
+                                class-0 packet, while classes 1 and 2 wait inside their     DWRR share of classes 1 and 2
+                                reserves and the egress runs
+   xoff_map_commit              Map COMMIT 300 cycles after audio XOFF, while the source    no audio drop, XOFF rise and
+                                still sends audio and the other classes                     fall, walk during XOFF
+   pushout_release_discard      Eight jumbo video arrivals that each start a run, each      victims against the model, a
+                                right behind a class-1 packet with a wrong TLAST or         release open in a run
+                                TKEEP, while class 2 leaves at 10 Gb/s over its reserve
+   pool_overclaim               A COMMIT refused for a lossless headroom and traffic under  COMMIT_REFUSED, no ingress
+                                the kept values, a headroom under the audio occupancy,      stall over 208 cycles
+                                a full queue remapped into audio
+   negative_free_space          Audio reserve raised by 300 over cells in use (F = -300),   drop with nothing evicted, a
+                                then a 72-cell and a one-cell video arrival                 run from negative F, no hang
+   audio_behind_control_100m    100 Mb/s, port burst 0, audio arrival bisected to the       latency under serialization of
+                                cycle from which a 9,216-byte class 6 packet goes first     9,216 bytes plus 100 cycles
+   audio_behind_jumbo_100m      The same with the jumbo in class 0, a DWRR class            as above
+   ===========================  ==========================================================  ===============================
 
 Port rates are the real rates in bytes per cycle at 450 MHz (1,820, 45,511 and
 182,044 with 16 fraction bits). Only the number of packets is scaled.
 
 .. table:: Design review findings and the tests that cover them
 
-   =======  =================================================================
+   =======  ==============================================================================
    Finding  Test
-   =======  =================================================================
+   =======  ==============================================================================
    1        pop_at_pushout
    2        pushout_tail_arriving, one_packet_queues
-   3        map_rewrite (links and pops run during both walks)
+   3        map_rewrite, xoff_map_commit (links and pops run during the walks)
    4        audio_latency_100m, audio_latency_2g5, audio_latency_10g
-   5        not covered: no storm test checks the share of a backlogged class
-   6        registers (refused COMMIT), overclaim (the other two cases)
-   7        not covered as a directed case, random_backpressure only
+   5        video_storm_share
+   6        pool_overclaim (all three cases), registers, overclaim
+   7        pushout_release_discard (the discard ends just before the run's arrival)
    8        utilization_10g, shaper_jumbo
-   9        audio_latency_100m at random phases, not one cycle after a decision
-   10       not a simulation matter
-   11       map_rewrite, without a pending pushout
-   12       not covered
-   =======  =================================================================
+   9        audio_behind_jumbo_100m
+   10       not a simulation matter, the timing of ``make synth``
+   11       not covered: no test commits a map while a pushout run waits
+   12       xoff_map_commit
+   S1       negative_free_space
+   S2       pop_at_pushout, swept from 12 cycles before the decision
+   S3       map_rewrite, xoff_map_commit (arrivals held by the commit)
+   S4       audio_behind_control_100m
+   =======  ==============================================================================
 
 Results
 -------
@@ -199,22 +256,39 @@ design was still changing while they were taken.
 
 .. table:: Measured figures
 
-   ===================  ===============================  ==============================
-   Test                 Figure                           Target
-   ===================  ===============================  ==============================
-   audio_latency_100m   worst 268,055 cycles             331,957 cycles
-   audio_latency_2g5    worst 9,425 cycles               13,371 cycles
-   audio_latency_10g    worst 2,878 cycles               3,417 cycles
-   audio_no_drop_100m   no drop, peak 639 of 832 cells   no drop
-   audio_no_drop_2g5    no drop, peak 638 of 832 cells   no drop
-   audio_no_drop_10g    no drop, peak 624 of 832 cells   no drop
-   video_storm          4.96 cycles per arrival          4 cycles
-   utilization_10g      1.000                            0.99
-   dwrr_shares          largest class error 0.03 %       2 %
-   ===================  ===============================  ==============================
+   =========================  ==================================  ==============================
+   Test                       Figure                              Target
+   =========================  ==================================  ==============================
+   audio_latency_100m         worst 268,055 cycles                331,957 cycles
+   audio_latency_2g5          worst 9,425 cycles                  13,371 cycles
+   audio_latency_10g          worst 2,878 cycles                  3,417 cycles
+   audio_behind_control_100m  worst 331,876 cycles                331,957 cycles
+   audio_behind_jumbo_100m    worst 331,876 cycles                331,957 cycles
+   audio_no_drop_100m         no drop, peak 639 of 832 cells      no drop
+   audio_no_drop_2g5          no drop, peak 638 of 832 cells      no drop
+   audio_no_drop_10g          no drop, peak 624 of 832 cells      no drop
+   xoff_map_commit            no drop, peak 570 of 832 cells      no drop
+   video_storm                4.96 cycles per arrival             4 cycles
+   video_storm_share          21 class-1 packets in 1,486 cycles  10 packets, the test's minimum
+   pool_overclaim             longest ingress stall 4 cycles      208 cycles, the test's limit
+   utilization_10g            1.000                               0.99
+   dwrr_shares                largest class error 0.03 %          2 %
+   =========================  ==================================  ==============================
 
-``video_storm`` and ``pop_at_pushout`` fail on the design and stand in
-``dv/known_issues.list``. Every other top-level test passes on both simulators.
+``video_storm`` fails on the design and stands in ``dv/known_issues.list``.
+Every other top-level test passes on both simulators. An earlier state of the
+design failed ``video_storm_share``, where classes 1 and 2 sent two packets in
+the storm although their pops fit the pop slack, and the test now guards that
+case.
+
+In the two ``audio_behind`` tests the audio overtakes the jumbo when its last
+beat comes 14 cycles or more before the jumbo's expected first beat, and waits
+for it from 13 cycles on, on both simulators. The worst latency is that of the
+first waiting sample.
+
+The runner's coverage mode, run over the top-level tests alone under
+Verilator, hit all 40 bins of the covergroups, with 99.6 % of the RTL lines and
+98.9 % of its branches.
 
 Limits
 ------
@@ -228,7 +302,12 @@ Limits
 * High-water marks are checked as bounds, not exact values.
 * CLASS_MISMATCH and LENGTH_ERRORS are checked as ranges where the
   specification leaves the count open (see below).
-* Formal, coverage and mutation runs are not part of this plan.
+* A length-error discard cannot be made to end inside the run of a later
+  arrival from the ports, because that arrival's first beat follows the
+  discarded packet's last. ``pushout_release_discard`` puts the discard in the
+  cycles just before the arrival, from no gap to three idle cycles.
+* No test commits a map while a pushout run waits (finding 11).
+* Formal and mutation runs are not part of this plan.
 
 Open questions on the specification
 -----------------------------------

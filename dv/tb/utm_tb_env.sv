@@ -269,6 +269,9 @@ package utm_env_pkg;
             in_packet = 0;
           end else in_packet = 1;
         end else if (valid) begin
+          if (!held)
+            model.cov.backpressure_cg.sample(!in_packet ? HeldFirstBeat : vif.tlast ? HeldLastBeat :
+                                             HeldInsideBeat);
           held = 1;
           held_data = vif.tdata;
           held_keep = vif.tkeep;
@@ -323,7 +326,10 @@ package utm_env_pkg;
     virtual utm_apb_if vif;
     virtual utm_ctrl_if ctrl;
     utm_random rng;
-    semaphore lock;
+
+    // Named through std:: because Verilator does not find the built-in class
+    // by its bare name once the testbench declares a covergroup
+    std::semaphore lock;
     int idle_max = 3;
     longint last_access;
     longint access_phase;
@@ -397,7 +403,7 @@ package utm_env_pkg;
     bit saw_xoff[NumClasses];
     bit first_cycle_ok;
     bit probing = 1;
-    semaphore counter_lock;
+    std::semaphore counter_lock;
 
     function new(string name, longint unsigned seed, virtual utm_axis_if #(.UserWidth(InUserWidth)) in_vif,
                  virtual utm_axis_if #(.UserWidth(OutUserWidth)) out_vif, virtual utm_apb_if apb_vif,
@@ -430,9 +436,17 @@ package utm_env_pkg;
 
     // The model follows the ports every cycle
     task follow();
+      logic [7:0] last_pause_tx = 0;
       forever begin
         @(posedge ctrl.clk);
         for (int k = 0; k < NumClasses; k++) if (ctrl.pause_tx[k] === 1'b1) saw_xoff[k] = 1;
+        if (ctrl.rst_n === 1'b1) begin
+          for (int k = 0; k < NumClasses; k++) begin
+            if (ctrl.pause_tx[k] === 1'b1 && last_pause_tx[k] !== 1'b1) model.cov.pause_tx_cg.sample(1);
+            if (ctrl.pause_tx[k] === 1'b0 && last_pause_tx[k] === 1'b1) model.cov.pause_tx_cg.sample(0);
+          end
+        end
+        last_pause_tx = ctrl.pause_tx;
         if (ctrl.rst_n === 1'b1) model.advance();
       end
     endtask
@@ -477,6 +491,7 @@ package utm_env_pkg;
     // Reset of the whole block, ending right after a rising edge; optionally
     // an APB read of ID starts in the first cycle after it
     task reset(int length = 8, bit first_cycle_access = 0);
+      model.cov.reset_cg.sample(ingress.current != null && ingress.current.started, mac.in_packet);
       ctrl.rst_n <= 0;
       @(posedge ctrl.clk);
       model.design_reset(cycle);
@@ -624,6 +639,10 @@ package utm_env_pkg;
       // The model opens the commit window at the write and closes it when PENDING clears
       write(RegCommit, 1);
       t_write = cycle;
+      model.cov.commit_cg.sample(!next.fits());
+      if (next.fits() && next.queue_class != model.ingress_config().queue_class)
+        model.cov.map_walk_cg.sample(moves_linked_cells(next), !ingress.idle() || mac.in_packet,
+                                     ctrl.pause_tx != 0);
       if (next.fits()) begin
         model.commit_ingress(next, t_write, Never);
         model.commit_egress(next, t_write, Never);
@@ -639,6 +658,14 @@ package utm_env_pkg;
       if (next.fits()) model.commit_done(cycle);
       else shadow = next.copy();
     endtask
+
+    function bit moves_linked_cells(utm_config next);
+      utm_config active = model.ingress_config();
+      for (int q = 0; q < NumQueues; q++)
+        if (next.queue_class[q] != active.queue_class[q] && model.branches[0].queue_list[q].size() > 0)
+          return 1;
+      return 0;
+    endfunction
 
     // Counters, occupancies and error bits against the model
     task check_registers(bit drained = 1);

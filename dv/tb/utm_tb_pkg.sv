@@ -524,6 +524,135 @@ package utm_tb_pkg;
     endfunction
   endclass
 
+  // Admission results by class mode, one value per reachable pair
+  typedef enum int {
+    LosslessAdmit,
+    LosslessDrop,
+    PushoutAdmit,
+    PushoutEvict,
+    PushoutNoRoom,
+    LossyAdmit,
+    LossyDrop,
+    LengthDrop
+  } admission_e;
+
+  typedef enum int {
+    HeldFirstBeat,
+    HeldInsideBeat,
+    HeldLastBeat
+  } held_beat_e;
+
+  // Functional cover points, sampled by the model and the bus models
+  class utm_coverage;
+
+    // Pairs that cannot happen (a lossless class evicting, say) have no
+    // value here, because a plain cross would leave them as holes
+    covergroup admission_cg with function sample(int result, bit negative_free);
+      result_cp: coverpoint result {
+        bins lossless_admit = {LosslessAdmit};
+        bins lossless_drop = {LosslessDrop};
+        bins pushout_admit = {PushoutAdmit};
+        bins pushout_evict = {PushoutEvict};
+        bins pushout_no_room = {PushoutNoRoom};
+        bins lossy_admit = {LossyAdmit};
+        bins lossy_drop = {LossyDrop};
+        bins length_drop = {LengthDrop};
+      }
+      free_cp: coverpoint negative_free {bins negative_free = {1};}
+    endgroup
+
+    covergroup victim_cg with function sample(int klass, int run_length);
+      class_cp: coverpoint klass {
+        bins victim_class_0 = {0};
+        bins victim_class_1 = {1};
+        bins victim_class_2 = {2};
+        bins victim_class_3 = {3};
+        bins victim_class_4 = {4};
+      }
+      run_cp: coverpoint run_length {
+        bins one_victim = {1};
+        bins few_victims = {[2 : 8]};
+        bins many_victims = {[9 : NumCells]};
+      }
+    endgroup
+
+    covergroup pushout_egress_cg with function sample(bit release_open, bit pop_open);
+      release_cp: coverpoint release_open {bins run_meets_release = {1};}
+      pop_cp: coverpoint pop_open {bins run_meets_pop = {1};}
+    endgroup
+
+    covergroup pause_tx_cg with function sample(bit level);
+      edge_cp: coverpoint level {
+        bins xon = {0};
+        bins xoff = {1};
+      }
+    endgroup
+
+    covergroup pause_rx_cg with function sample(int masked_class);
+      masked_cp: coverpoint masked_class {
+        bins audio_masked = {7};
+        bins other_masked = {[0 : 6]};
+      }
+    endgroup
+
+    covergroup length_error_cg with function sample(int kind);
+      kind_cp: coverpoint kind {
+        bins short_length = {LenShort};
+        bins long_length = {LenLong};
+        bins last_early = {LenLastEarly};
+        bins last_late = {LenLastLate};
+        bins bad_keep = {LenBadKeep};
+      }
+    endgroup
+
+    covergroup map_walk_cg with function sample(bit moved_cells, bit traffic, bit xoff);
+      moved_cp: coverpoint moved_cells {bins linked_cells_moved = {1};}
+      traffic_cp: coverpoint traffic {bins walk_under_traffic = {1};}
+      xoff_cp: coverpoint xoff {bins walk_during_xoff = {1};}
+    endgroup
+
+    covergroup commit_cg with function sample(bit refused);
+      refused_cp: coverpoint refused {
+        bins commit_applied = {0};
+        bins commit_refused = {1};
+      }
+    endgroup
+
+    covergroup size_cg with function sample(int length);
+      length_cp: coverpoint length {
+        bins shortest_packet = {MinLenBytes};
+        bins longest_packet = {MaxLenBytes};
+      }
+    endgroup
+
+    covergroup backpressure_cg with function sample(int where);
+      where_cp: coverpoint where {
+        bins held_first = {HeldFirstBeat};
+        bins held_inside = {HeldInsideBeat};
+        bins held_last = {HeldLastBeat};
+      }
+    endgroup
+
+    covergroup reset_cg with function sample(bit ingress_busy, bit egress_busy);
+      ingress_cp: coverpoint ingress_busy {bins reset_in_ingress_packet = {1};}
+      egress_cp: coverpoint egress_busy {bins reset_in_egress_packet = {1};}
+    endgroup
+
+    function new();
+      admission_cg = new();
+      victim_cg = new();
+      pushout_egress_cg = new();
+      pause_tx_cg = new();
+      pause_rx_cg = new();
+      length_error_cg = new();
+      map_walk_cg = new();
+      commit_cg = new();
+      size_cg = new();
+      backpressure_cg = new();
+      reset_cg = new();
+    endfunction
+  endclass
+
   // Admission, pushout, queues and counters from the specification, followed
   // through every outcome that the timing windows allow
   class utm_model;
@@ -569,6 +698,7 @@ package utm_tb_pkg;
     int forks;
     int most_branches;
     int covers[string];
+    utm_coverage cov;
     longint class_bytes[NumClasses];
     longint queue_bytes[NumQueues];
     longint class_packets[NumClasses];
@@ -577,6 +707,7 @@ package utm_tb_pkg;
 
     function new();
       utm_config reset_config = new();
+      cov = new();
       ingress.push_back(reset_config);
       ingress_from.push_back(0);
       ingress_until.push_back(0);
@@ -772,6 +903,7 @@ package utm_tb_pkg;
       p.seen = 1;
       p.t_present = t;
       p.out_class = out_class;
+      sample_masking(t, out_class);
       p.choose_low = max2(next_choice_low(), p.t_last + 1);
       if (p.choose_low > t) p.choose_low = t;
       chosen_beats += beats_of_length(p.length);
@@ -791,6 +923,25 @@ package utm_tb_pkg;
       freeing.t_max = Never;
       events.push_back(freeing);
       egress_pending.push_back(p.id);
+    endfunction
+
+    // A class masked by pause_rx while it holds a linked packet that another
+    // class passes. The pause of the cycle before is used, because this cycle's
+    // entry may not be recorded yet.
+    function void sample_masking(longint t, int out_class);
+      utm_state st = branches[0];
+      utm_config cfg = ingress_config();
+      for (int q = 0; q < NumQueues; q++) begin
+        int k = cfg.queue_class[q];
+        if (k == out_class || !pause_rx_history[k][(t-1)%HistoryDepth]) continue;
+        for (int i = 0; i < st.queue_list[q].size(); i++) begin
+          utm_packet x = packets[st.queue_list[q][i]];
+          if (st.status[x.id] == StAdmitted && !x.seen && x.finished && x.t_last + LinkMax < t) begin
+            cov.pause_rx_cg.sample(k);
+            break;
+          end
+        end
+      end
     endfunction
 
     function void egress_beat(longint t);
@@ -1215,6 +1366,35 @@ package utm_tb_pkg;
       st.version = version;
     endfunction
 
+    function void sample_decision(utm_state st, utm_packet p, utm_outcome o,
+                                  const ref timed_event_t prior[$], const ref timed_event_t in_run[$]);
+      utm_config cfg = ingress[o.version];
+      int k = o.klass;
+      bit release_open = 0;
+      bit pop_open = 0;
+      int result = -1;
+      if (cfg.klass[k].lossless) result = o.admit ? LosslessAdmit : LosslessDrop;
+      else if (cfg.klass[k].pushout) begin
+        if (o.admit) result = (o.victims.size() > 0) ? PushoutEvict : PushoutAdmit;
+        else if (o.reason == DropNoRoom) result = PushoutNoRoom;
+      end else result = o.admit ? LossyAdmit : LossyDrop;
+      if (result >= 0) cov.admission_cg.sample(result, free_space(st.occupancy, cfg) < 0);
+      if (o.victims.size() == 0) return;
+
+      foreach (o.victims[i]) cov.victim_cg.sample(st.charged[o.victims[i]], o.victims.size());
+
+      // Pops and releases whose cycle is open around the run
+      foreach (prior[i]) begin
+        if (prior[i].stage >= StagePopped && st.status[prior[i].id] == StAdmitted &&
+            st.stage[prior[i].id] < prior[i].stage)
+          release_open = 1;
+      end
+      foreach (in_run[i]) begin
+        if (st.status[in_run[i].id] == StAdmitted && st.stage[in_run[i].id] < StagePopped) pop_open = 1;
+      end
+      cov.pushout_egress_cg.sample(release_open, pop_open);
+    endfunction
+
     function void decide(utm_packet p, longint low, longint high);
       timed_event_t prior[$];
       timed_event_t in_run[$];
@@ -1224,8 +1404,11 @@ package utm_tb_pkg;
       p.decide_high = high;
       decisions++;
 
+      if (p.error != LenOk) cov.length_error_cg.sample(p.error);
+
       // Declared length out of range never reaches admission
       if (!p.length_valid()) begin
+        cov.admission_cg.sample(LengthDrop, 0);
         foreach (branches[b]) begin
           utm_state st = branches[b];
           st.status[p.id] = StDropped;
@@ -1314,6 +1497,7 @@ package utm_tb_pkg;
           p.outcomes = outcomes.size();
           p.admitted = outcomes[0].admit;
           p.victim_count = outcomes[0].victims.size();
+          sample_decision(st, p, outcomes[0], prior, in_run);
         end
         foreach (prior[i]) begin
           if (prior[i].stage == StageLinked && st.status[prior[i].id] == StAdmitted &&
@@ -1484,6 +1668,7 @@ package utm_tb_pkg;
           return;
         end
       end
+      cov.size_cg.sample(p.length);
       if (measure) begin
         class_bytes[p.out_class] += p.length;
         queue_bytes[p.queue] += p.length;

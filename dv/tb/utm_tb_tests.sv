@@ -831,6 +831,433 @@ package utm_test_pkg;
     env.check_registers();
   endtask
 
+  // Edge counts of one pause_tx bit, and the longest ingress stall
+  int pause_rises;
+  int pause_falls;
+  longint stall_worst;
+  bit stall_hold;
+
+  // Video storm while two lower classes are backlogged and the egress runs
+  task automatic video_storm_share(utm_env env);
+    localparam int StormLength = 300;
+    localparam int BacklogLength = 512;
+    localparam int MinClassOne = 10;
+    utm_config cfg;
+    utm_packet storm[$];
+    int evicting = 0;
+    longint total;
+    longint bound;
+    longint error;
+    env.watchdog = 1_500_000;
+    env.reset();
+
+    // Classes 1 and 2 stay inside raised reserves, so their traffic never moves F
+    cfg = env.shadow.copy();
+    cfg.klass[1].reserve = 200;
+    cfg.klass[2].reserve = 200;
+    env.configure(cfg);
+    pause_all(env);
+    for (int i = 0; i < 48; i++) begin
+      void'(env.packet(8 + i % 8, BacklogLength));
+      void'(env.packet(16 + i % 8, BacklogLength));
+    end
+    fill_for_pushout(env, MinLenBytes);
+    env.check_registers(0);
+
+    // Storm with class 0 and video masked, classes 1 and 2 served
+    for (int i = 0; i < StormLength; i++) storm.push_back(env.packet(VideoQueue + (i % 8), MinLenBytes));
+    env.model.measure = 1;
+    env.pause.value = 8'hF9;
+    while (!storm[StormLength-1].finished && error_count < error_limit) env.cycles(1);
+    env.model.measure = 0;
+    pause_all(env);
+    settle(env);
+    env.check_registers(0);
+
+    foreach (storm[i])
+      if (storm[i].outcomes == 1 && storm[i].admitted && storm[i].victim_count == 1) evicting++;
+    if (evicting < StormLength * 9 / 10)
+      fail($sformatf("only %0d of %0d storm arrivals evicted one packet", evicting, StormLength));
+    note($sformatf("storm of %0d arrivals over %0d cycles: class 1 sent %0d packets, class 2 %0d",
+                   StormLength, storm[StormLength-1].t_last - storm[0].t_first,
+                   env.model.class_packets[1], env.model.class_packets[2]));
+    if (env.model.class_packets[1] < MinClassOne)
+      fail($sformatf("class 1 sent %0d packets during the storm, under %0d", env.model.class_packets[1],
+                     MinClassOne));
+
+    // Equal quanta, so each class is within a quantum and a packet of half, plus
+    // one packet at each end of the window because bytes are counted at the egress
+    total = env.model.class_bytes[1] + env.model.class_bytes[2];
+    bound = cfg.klass[1].quantum + 3 * BacklogLength;
+    error = 2 * env.model.class_bytes[1] - total;
+    if (error < 0) error = -error;
+    if (error > 2 * bound)
+      fail($sformatf("class 1 sent %0d of %0d bytes, over %0d bytes off half", env.model.class_bytes[1],
+                     total, bound));
+
+    resume_all(env);
+    env.wait_drained();
+    check_delivery(env);
+    env.check_registers();
+  endtask
+
+  // Map commit in an XOFF episode, while audio still arrives from its source
+  task automatic xoff_map_commit(utm_env env);
+    utm_config cfg;
+    int drops = 0;
+    env.watchdog = 1_500_000;
+    env.reset();
+    env.ingress.xoff_delay = 900;
+    env.pause.value = 8'h80;
+    fork
+      count_pause_edges(env, 7);
+    join_none
+    for (int i = 0; i < 360; i++) begin
+      void'(env.packet(AudioQueue + env.rng.range(0, 7), 372));
+      if (i % 3 == 0) void'(env.packet(env.rng.range(0, 39), env.rng.range(MinLenBytes, 1518)));
+    end
+    while (env.ctrl.pause_tx[7] !== 1'b1) env.cycles(1);
+    env.cycles(300);
+
+    // The walk holds the ingress inside the source's reaction time
+    cfg = env.shadow.copy();
+    for (int q = 0; q < 8; q++) cfg.queue_class[q] = 2;
+    for (int q = 24; q < 28; q++) cfg.queue_class[q] = 1;
+    cfg.queue_class[45] = 0;
+    if (env.ingress.idle()) fail("the ingress went idle before the commit");
+    env.configure(cfg);
+    if (env.ctrl.pause_tx[7] !== 1'b1) fail("pause_tx[7] fell during the commit with audio held");
+
+    env.wait_blocked();
+    env.model.flush(cycle);
+    env.check_registers(0);
+    resume_all(env);
+    env.wait_drained();
+    env.check_registers();
+    for (int q = AudioQueue; q < AudioQueue + 8; q++) drops += int'(env.model.branches[0].dropped[q]);
+    if (drops != 0) fail($sformatf("%0d audio packets were dropped", drops));
+    if (pause_rises == 0 || pause_falls == 0)
+      fail($sformatf("pause_tx[7] rose %0d and fell %0d times", pause_rises, pause_falls));
+    if (env.ctrl.pause_tx[7] !== 1'b0) fail("pause_tx[7] is high after the drain");
+    note($sformatf("audio peak occupancy %0d cells of %0d, pause_tx[7] rose %0d and fell %0d times",
+                   env.model.branches[0].peak[7],
+                   env.shadow.klass[7].reserve + env.shadow.klass[7].headroom, pause_rises, pause_falls));
+  endtask
+
+  task automatic count_pause_edges(utm_env env, int k);
+    logic last = 0;
+    forever begin
+      @(posedge env.ctrl.clk);
+      if (env.ctrl.rst_n !== 1'b1) last = 0;
+      else begin
+        if (env.ctrl.pause_tx[k] === 1'b1 && last !== 1'b1) pause_rises++;
+        if (env.ctrl.pause_tx[k] === 1'b0 && last === 1'b1) pause_falls++;
+        last = env.ctrl.pause_tx[k];
+      end
+    end
+  endtask
+
+  // Jumbo video runs that meet releases of a running class and discarded packets
+  task automatic pushout_release_discard(utm_env env);
+    length_error_e kinds[3] = '{LenLastEarly, LenBadKeep, LenLastLate};
+    utm_packet runs[$];
+    utm_packet running[$];
+    int evicting = 0;
+    int overlaps = 0;
+    env.watchdog = 2_000_000;
+    env.reset();
+    pause_all(env);
+    for (int i = 0; i < 80; i++) running.push_back(env.packet(16 + i % 8, 512));
+    fill_for_pushout(env, MinLenBytes);
+    env.check_registers(0);
+
+    // Class 2 sits over its reserve, so every release it makes raises F
+    env.mac.set_rate(Rate10G);
+    env.pause.value = 8'hFB;
+    for (int round = 0; round < 8; round++) begin
+      utm_packet bad = env.packet(8 + round % 8, env.rng.range(300, 1500), kinds[round % 3]);
+      utm_packet video = env.packet(VideoQueue + round % 8, MaxLenBytes);
+      bad.gap_before = env.rng.range(0, 300);
+      video.gap_before = round % 4;
+      runs.push_back(video);
+    end
+    env.wait_sent();
+    pause_all(env);
+    env.mac.set_rate(0);
+    settle(env);
+    env.check_registers(0);
+
+    foreach (runs[i]) begin
+      longint run_end;
+      if (runs[i].victim_count == 0) continue;
+      evicting++;
+      run_end = runs[i].decide_high + 2 * runs[i].victim_count + 4;
+      foreach (running[j]) begin
+        if (running[j].seen && running[j].choose_low <= run_end &&
+            running[j].t_out_last + 2 >= runs[i].decide_low) begin
+          overlaps++;
+          break;
+        end
+      end
+    end
+    note($sformatf("%0d of %0d jumbo arrivals evicted, %0d of them with a release open in the run",
+                   evicting, runs.size(), overlaps));
+    if (evicting < 6) fail($sformatf("only %0d jumbo arrivals needed a pushout run", evicting));
+    if (overlaps == 0) fail("no release fell inside a pushout run");
+
+    resume_all(env);
+    env.wait_drained();
+    check_delivery(env);
+    env.check_registers();
+  endtask
+
+  // Longest stretch of ingress TREADY low against a waiting beat, outside commits
+  task automatic watch_stalls(utm_env env);
+    longint run = 0;
+    forever begin
+      @(posedge env.ctrl.clk);
+      if (env.ctrl.rst_n === 1'b1 && !stall_hold && env.ingress.vif.tvalid === 1'b1 &&
+          env.ingress.vif.tready !== 1'b1)
+        run++;
+      else run = 0;
+      if (run > stall_worst) stall_worst = run;
+    end
+  endtask
+
+  task automatic configure_held(utm_env env, utm_config cfg, bit expect_refusal = 0);
+    stall_hold = 1;
+    env.configure(cfg, expect_refusal);
+    stall_hold = 0;
+  endtask
+
+  // Three ways to claim more cells than the buffer: a commit over the buffer,
+  // a headroom under the audio occupancy, a full queue moved into audio
+  task automatic pool_overclaim(utm_env env);
+    localparam int StallLimit = 2 * MaxPktCells + 64;
+    utm_config cfg;
+    int value;
+    int threshold_drops;
+    int lossless_drops;
+    env.watchdog = 2_000_000;
+    env.reset();
+    fork
+      watch_stalls(env);
+    join_none
+
+    // Refused because of the lossless headroom of class 3
+    cfg = env.shadow.copy();
+    cfg.klass[3].lossless = 1;
+    cfg.klass[3].headroom = 700;
+    cfg.klass[3].xoff = 600;
+    cfg.klass[3].xon = 500;
+    cfg.klass[0].reserve = 400;
+    configure_held(env, cfg, 1);
+    env.read(env.class_address(3, RegClassHeadroom), value);
+    if (value != 700) fail($sformatf("class 3 HEADROOM reads %0d after the refused commit", value));
+
+    // Traffic under the kept values: class 3 lossy, class 0 on its old reserve
+    threshold_drops = env.model.covered("drop_reason_4");
+    pause_all(env);
+    for (int i = 0; i < 120; i++) begin
+      void'(env.packet(24 + i % 8, 1500));
+      if (i % 2 == 0) void'(env.packet(i % 8, 1500));
+    end
+    settle(env);
+    env.check_registers(0);
+    if (env.model.covered("drop_reason_4") == threshold_drops)
+      fail("no threshold drop under the kept values, so the refusal shows nothing");
+    resume_all(env);
+    env.wait_drained();
+    env.check_registers();
+    env.write(RegError, 1 << ErrorCommitRefused);
+    env.model.clear_errors(1 << ErrorCommitRefused);
+    cfg.klass[3].lossless = 0;
+    cfg.klass[3].headroom = 0;
+    cfg.klass[3].xoff = 0;
+    cfg.klass[3].xon = 0;
+    cfg.klass[0].reserve = 32;
+    configure_held(env, cfg);
+
+    // Headroom lowered under the audio occupancy
+    pause_all(env);
+    for (int i = 0; i < 90; i++) void'(env.packet(AudioQueue + i % 8, 1024));
+    settle(env);
+    cfg = env.shadow.copy();
+    cfg.klass[7].headroom = 50;
+    configure_held(env, cfg);
+    lossless_drops = env.model.covered("drop_reason_2");
+    for (int i = 0; i < 12; i++) void'(env.packet(AudioQueue + i % 8, 372));
+    for (int i = 0; i < 300; i++) void'(env.packet(env.rng.range(0, 47), mixed_length(env)));
+    settle(env);
+    env.check_registers(0);
+    if (env.model.covered("drop_reason_2") == lossless_drops) fail("no lossless drop under the lowered headroom");
+
+    // A full lower queue moved into audio, filled under the largest alpha once
+    // classes 0 to 4 have drained
+    env.pause.value = 8'hE0;
+    env.wait_blocked();
+    pause_all(env);
+    cfg = env.shadow.copy();
+    cfg.klass[0].alpha = AlphaMax;
+    configure_held(env, cfg);
+    for (int i = 0; i < 80; i++) void'(env.packet(3, 1500));
+    settle(env);
+    cfg = env.shadow.copy();
+    cfg.klass[7].headroom = 320;
+    cfg.queue_class[3] = 7;
+    configure_held(env, cfg);
+    env.cycles(10);
+    env.model.flush(cycle);
+    if (env.model.branches[0].occupancy[7] <= cfg.klass[7].reserve + cfg.klass[7].headroom)
+      fail($sformatf("the remap leaves audio at %0d cells, within its pool", env.model.branches[0].occupancy[7]));
+    for (int i = 0; i < 20; i++) void'(env.packet(AudioQueue + i % 8, 372));
+    for (int i = 0; i < 200; i++) void'(env.packet(env.rng.range(0, 47), mixed_length(env)));
+    settle(env);
+    env.check_registers(0);
+    note($sformatf("audio holds %0d cells against R + H of %0d", env.model.branches[0].occupancy[7],
+                   cfg.klass[7].reserve + cfg.klass[7].headroom));
+    resume_all(env);
+    env.wait_drained();
+    check_delivery(env);
+    env.check_registers();
+    note($sformatf("longest ingress stall outside commits: %0d cycles", stall_worst));
+    if (stall_worst > StallLimit)
+      fail($sformatf("the ingress stalled for %0d cycles, over %0d", stall_worst, StallLimit));
+  endtask
+
+  // A legal commit that leaves F negative, then a video arrival larger than F + E
+  task automatic negative_free_space(utm_env env);
+    utm_config cfg;
+    utm_packet oversized;
+    utm_packet one_cell;
+    env.watchdog = 1_500_000;
+    env.reset();
+    cfg = env.shadow.copy();
+    for (int k = 0; k < 7; k++) cfg.klass[k].reserve = 0;
+    env.configure(cfg);
+
+    // Class 0 holds about 350 linked cells and video the rest
+    pause_all(env);
+    for (int i = 0; i < 88; i++) void'(env.packet(i % 8, 4 * CellBytes));
+    settle(env);
+    while (free_now(env) > 0) begin
+      void'(env.packet(VideoQueue + env.rng.range(0, 7), (free_now(env) >= 8) ? 8 * CellBytes : CellBytes));
+      if (env.ingress.waiting.size() > 16) settle(env, 50);
+    end
+    settle(env);
+    if (free_now(env) != 0) fail($sformatf("the fill left %0d cells of shared space", free_now(env)));
+    env.check_registers(0);
+    note($sformatf("class 0 holds %0d cells, video %0d", env.model.branches[0].occupancy[0],
+                   env.model.branches[0].occupancy[5]));
+
+    // Audio reserve raised by 300 over cells in use
+    cfg = env.shadow.copy();
+    cfg.klass[7].reserve += 300;
+    env.configure(cfg);
+    env.cycles(10);
+    if (free_now(env) != -300) fail($sformatf("F is %0d after the commit, not -300", free_now(env)));
+    oversized = env.packet(VideoQueue, MaxLenBytes);
+    settle(env);
+    env.check_registers(0);
+    if (oversized.outcomes != 1 || oversized.admitted || oversized.victim_count != 0)
+      fail("the model does not drop the 72-cell arrival without eviction, so the case is not reached");
+
+    // One cell still fits F + E, so this run must climb out of the negative F
+    one_cell = env.packet(VideoQueue + 1, MinLenBytes);
+    settle(env);
+    env.check_registers(0);
+    if (!one_cell.admitted || one_cell.victim_count == 0) fail("the one-cell arrival did not start a run");
+
+    // The block keeps working
+    for (int i = 0; i < 20; i++) begin
+      void'(env.packet(AudioQueue + i % 8, 372));
+      void'(env.packet(16 + i % 8, env.rng.range(MinLenBytes, 1518)));
+      void'(env.packet(VideoQueue + i % 8, env.rng.range(MinLenBytes, 1518)));
+    end
+    settle(env);
+    env.check_registers(0);
+    resume_all(env);
+    env.wait_drained();
+    check_delivery(env);
+    env.check_registers();
+  endtask
+
+  // Audio that reaches its empty queue around the choice of a jumbo of another
+  // class, at 100 Mb/s with the port shaper at burst 0
+  task automatic audio_behind_jumbo(utm_env env, int jumbo_queue);
+    localparam int MaxSamples = 8;
+    utm_config cfg;
+    longint serial = (longint'(MaxLenBytes) << 16) / Rate100M;
+    longint limit = serial + 100;
+    longint delay = 0;
+    longint worst = 0;
+    int ahead_offset = -32;
+    int behind_offset = 0;
+    int skew = 0;
+    bit saw_ahead = 0;
+    bit saw_behind = 0;
+    env.watchdog = 100_000 + (MaxSamples + 2) * (serial + 10_000);
+    env.reset();
+    cfg = env.shadow.copy();
+    cfg.port_shaped = 1;
+    cfg.port_rate = Rate100M;
+    cfg.port_burst = 0;
+    cfg.overhead = 20;
+    cfg.lookahead = 0;
+    env.configure(cfg);
+    env.mac.set_rate(Rate100M);
+
+    // A short lead packet empties the port bucket, so the jumbo behind it is
+    // chosen when the bucket is back at zero; the first pair measures when.
+    // Then the audio arrival is bisected between overtaking the jumbo and
+    // waiting for it, down to one cycle. The two simulators land the last beat
+    // a cycle apart, so the push is corrected by the skew last measured.
+    for (int i = -1; i < MaxSamples && behind_offset - ahead_offset > 1 && error_count < error_limit;
+         i++) begin
+      utm_packet lead = env.packet(jumbo_queue, MinLenBytes);
+      utm_packet jumbo = env.packet(jumbo_queue, MaxLenBytes);
+      utm_packet audio;
+      longint latency;
+      int aim = (ahead_offset + behind_offset) / 2;
+      int offset;
+      bit behind;
+      while (!lead.seen) env.cycles(1);
+      if (i < 0) begin
+        while (!jumbo.seen) env.cycles(1);
+        delay = jumbo.t_present - lead.t_present;
+        while (!jumbo.done) env.cycles(1);
+        env.cycles(5000);
+        continue;
+      end
+
+      // Four beats of audio, pushed so that the last lands at the offset
+      while (cycle < lead.t_present + delay + aim - 4 - skew) env.cycles(1);
+      audio = env.packet(AudioQueue + i % 8, MinLenBytes);
+      while (!audio.seen || !jumbo.seen) env.cycles(1);
+      offset = int'(audio.t_last - lead.t_present - delay);
+      skew += offset - aim;
+      latency = audio.t_present - audio.t_last;
+      behind = jumbo.t_present < audio.t_present;
+      if (latency > worst) worst = latency;
+      if (behind && offset < behind_offset) behind_offset = offset;
+      if (!behind && offset > ahead_offset) ahead_offset = offset;
+      if (behind) saw_behind = 1;
+      else saw_ahead = 1;
+      note($sformatf("audio last beat %0d cycles from the jumbo's expected first beat, %s it, latency %0d",
+                     offset, behind ? "behind" : "ahead of", latency));
+      if (latency > limit)
+        fail($sformatf("%s waited %0d cycles, over the target of %0d", audio.describe(), latency, limit));
+      while (!audio.done || !jumbo.done) env.cycles(1);
+      env.cycles(5000);
+    end
+    note($sformatf("audio latency: worst %0d cycles, target %0d, last overtaking offset %0d, first waiting %0d",
+                   worst, limit, ahead_offset, behind_offset));
+    if (!saw_ahead || !saw_behind || behind_offset - ahead_offset != 1)
+      fail("the sweep did not find the cycle in which the audio stops overtaking the jumbo");
+    env.wait_drained();
+    env.check_registers();
+  endtask
+
   string names[$] = '{
       "smoke",
       "random_backpressure",
@@ -857,7 +1284,14 @@ package utm_test_pkg;
       "shaper_jumbo",
       "registers",
       "pop_at_pushout",
-      "overclaim"
+      "overclaim",
+      "video_storm_share",
+      "xoff_map_commit",
+      "pushout_release_discard",
+      "pool_overclaim",
+      "negative_free_space",
+      "audio_behind_control_100m",
+      "audio_behind_jumbo_100m"
   };
 
   function automatic bit known_test(string name);
@@ -903,6 +1337,13 @@ package utm_test_pkg;
       "registers": registers(env);
       "pop_at_pushout": pop_at_pushout(env);
       "overclaim": overclaim(env);
+      "video_storm_share": video_storm_share(env);
+      "xoff_map_commit": xoff_map_commit(env);
+      "pushout_release_discard": pushout_release_discard(env);
+      "pool_overclaim": pool_overclaim(env);
+      "negative_free_space": negative_free_space(env);
+      "audio_behind_control_100m": audio_behind_jumbo(env, 48);
+      "audio_behind_jumbo_100m": audio_behind_jumbo(env, 0);
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
