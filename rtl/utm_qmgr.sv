@@ -58,12 +58,17 @@ module utm_qmgr
   // Arbitration
   logic                       busy;
   queue_t                     busy_queue;
+  logic                       link_ready;
+  class_t                     link_class;
+  logic                       link_blocked;
   logic                       link_eligible;
   logic                       pop_eligible;
   logic                       unlink_eligible;
   logic                       link_go;
   logic                       pop_go;
   logic                       unlink_go;
+  logic                       read_pick_pop;
+  logic                       read_candidate;
   op_e                        last_op;
 
   // Link
@@ -107,8 +112,9 @@ module utm_qmgr
   logic       [DescWidth-1:0] write_data         [        2];
   logic       [DescWidth-1:0] write_mask         [        2];
   logic                       write_room;
-  logic       [DescWidth-1:0] forward_data;
-  logic       [DescWidth-1:0] forward_mask;
+  cell_t                      candidate_addr     [        2];
+  logic       [DescWidth-1:0] forward_data       [        2];
+  logic       [DescWidth-1:0] forward_mask       [        2];
   logic                       ram_wr_en;
   cell_t                      ram_wr_addr;
   logic       [DescWidth-1:0] ram_wr_data;
@@ -122,8 +128,11 @@ module utm_qmgr
   assign pop_queue = pop.queue;
   assign unlink_queue = unlink.queue;
 
-  assign link_eligible = qlink.valid && !cls.link_hold[cls.queue_class[link_queue]] &&
-      write_room && !(busy && (busy_queue == link_queue));
+  // The hold arrives late from admission, so it only gates the link at the end.
+  assign link_ready = qlink.valid && write_room && !(busy && (busy_queue == link_queue));
+  assign link_class = cls.queue_class[link_queue];
+  assign link_blocked = cls.link_hold[link_class];
+  assign link_eligible = link_ready && !link_blocked;
   assign pop_eligible = pop.valid && !(busy && (busy_queue == pop_queue));
   assign unlink_eligible = unlink.valid && !(busy && (busy_queue == unlink_queue));
 
@@ -210,7 +219,14 @@ module utm_qmgr
 
   // The read is issued before any check, and a refused operation ignores its data
   assign read_valid = pop_go || unlink_go;
-  assign read_addr = pop_go ? head[pop_queue] : tail[unlink_queue];
+
+  // Read address and forwarding go ahead of the grant. Whenever a read is
+  // granted, pop and unlink rank as in the round robin, whatever the link does.
+  assign read_pick_pop = pop_eligible && !(unlink_eligible && (last_op == OpPop));
+  assign read_candidate = pop_eligible || unlink_eligible;
+  assign candidate_addr[0] = tail[unlink_queue];
+  assign candidate_addr[1] = head[pop_queue];
+  assign read_addr = read_pick_pop ? candidate_addr[1] : candidate_addr[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -223,17 +239,18 @@ module utm_qmgr
   end
 
   always_ff @(posedge clk) begin
-    if (pop_go || unlink_go) begin
-      stage_unlink <= unlink_go;
-      stage_queue <= pop_go ? pop_queue : unlink_queue;
+    // Loaded for any candidate, and used only while stage_valid
+    if (read_candidate) begin
+      stage_unlink <= !read_pick_pop;
+      stage_queue <= read_pick_pop ? pop_queue : unlink_queue;
       stage_first <= read_addr;
-      stage_length <= pop_go ? head_length[pop_queue] : tail_length[unlink_queue];
-      stage_cells <= pop_go ? pop_cells : cells_of(tail_length[unlink_queue]);
-      stage_single       <= pop_go ? (pkt_count[pop_queue] == count_t'(1)) :
-                                     (pkt_count[unlink_queue] == count_t'(1));
+      stage_length <= read_pick_pop ? head_length[pop_queue] : tail_length[unlink_queue];
+      stage_cells <= read_pick_pop ? pop_cells : cells_of(tail_length[unlink_queue]);
+      stage_single       <= read_pick_pop ? (pkt_count[pop_queue] == count_t'(1)) :
+                                            (pkt_count[unlink_queue] == count_t'(1));
       stage_class <= cls.queue_class[pop_queue];
-      stage_forward_data <= forward_data;
-      stage_forward_mask <= forward_mask;
+      stage_forward_data <= forward_data[read_pick_pop];
+      stage_forward_mask <= forward_mask[read_pick_pop];
     end
   end
 
@@ -403,7 +420,8 @@ module utm_qmgr
       .push_mask   (write_mask),
       .room_for_two(write_room),
       .read_valid  (read_valid),
-      .read_addr   (read_addr),
+      .read_select (read_pick_pop),
+      .read_addr   (candidate_addr),
       .forward_data(forward_data),
       .forward_mask(forward_mask),
       .ram_wr_en   (ram_wr_en),

@@ -16,11 +16,12 @@ module utm_qmgr_wbuf #(
     input  logic [    Width-1:0] push_mask   [2],
     output logic                 room_for_two,
 
-    // Read issued this cycle
+    // Two candidate reads, one of them issued this cycle
     input  logic                 read_valid,
-    input  logic [AddrWidth-1:0] read_addr,
-    output logic [    Width-1:0] forward_data,
-    output logic [    Width-1:0] forward_mask,
+    input  logic                 read_select,
+    input  logic [AddrWidth-1:0] read_addr   [2],
+    output logic [    Width-1:0] forward_data[2],
+    output logic [    Width-1:0] forward_mask[2],
 
     // RAM write port
     output logic                 ram_wr_en,
@@ -29,20 +30,23 @@ module utm_qmgr_wbuf #(
     output logic [    Width-1:0] ram_wr_mask
 );
 
-  logic [ AddrWidth-1:0] entry_addr [Depth];
-  logic [     Width-1:0] entry_data [Depth];
-  logic [     Width-1:0] entry_mask [Depth];
+  logic [ AddrWidth-1:0] entry_addr     [Depth];
+  logic [     Width-1:0] entry_data     [Depth];
+  logic [     Width-1:0] entry_mask     [Depth];
   logic [  PtrWidth-1:0] rd_ptr;
   logic [  PtrWidth-1:0] wr_ptr;
   logic                  drain;
   logic [           1:0] push_total;
   logic [CountWidth-1:0] count;
+  logic [           1:0] read_at_oldest;
 
   assign room_for_two = (count <= CountWidth'(Depth - 2));
 
   // A write to the cell being read waits one cycle, because the RAM would
   // return undefined data. Forwarding covers the read meanwhile.
-  assign drain = (count != '0) && !(read_valid && (read_addr == entry_addr[rd_ptr]));
+  assign read_at_oldest[0] = (read_addr[0] == entry_addr[rd_ptr]);
+  assign read_at_oldest[1] = (read_addr[1] == entry_addr[rd_ptr]);
+  assign drain = (count != '0) && !(read_valid && read_at_oldest[read_select]);
 
   assign ram_wr_en = drain;
   assign ram_wr_addr = entry_addr[rd_ptr];
@@ -77,15 +81,18 @@ module utm_qmgr_wbuf #(
   end
 
   // Merge pending writes, oldest first
-  always_comb begin
-    logic [PtrWidth-1:0] index;
-    forward_data = '0;
-    forward_mask = '0;
-    for (int age = 0; age < Depth; age++) begin
-      index = rd_ptr + PtrWidth'(age);
-      if ((CountWidth'(age) < count) && (entry_addr[index] == read_addr)) begin
-        forward_data = (forward_data & ~entry_mask[index]) | (entry_data[index] & entry_mask[index]);
-        forward_mask = forward_mask | entry_mask[index];
+  for (genvar port = 0; port < 2; port++) begin : g_forward
+    always_comb begin
+      logic [PtrWidth-1:0] index;
+      forward_data[port] = '0;
+      forward_mask[port] = '0;
+      for (int age = 0; age < Depth; age++) begin
+        index = rd_ptr + PtrWidth'(age);
+        if ((CountWidth'(age) < count) && (entry_addr[index] == read_addr[port])) begin
+          forward_data[port] = (forward_data[port] & ~entry_mask[index]) |
+              (entry_data[index] & entry_mask[index]);
+          forward_mask[port] = forward_mask[port] | entry_mask[index];
+        end
       end
     end
   end
