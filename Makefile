@@ -55,6 +55,9 @@ coverage:
 mutants:
 	python3 dv/mutants/run.py -j $(JOBS) --joined --build $(BUILD)/mutants
 
+# Proofs at the formal size
+include dv/formal/formal.mk
+
 # Synthesis at the slow corner
 synth:
 	$(SYNTH)

@@ -2,6 +2,7 @@
 -F ../../rtl/sim_macros.f
 -F ../../rtl/utm_top.f
 -F ../sva.f
+-F ../formal/utm_formal_sva.f
 utm_tb_if.sv
 utm_tb_pkg.sv
 utm_tb_env.sv

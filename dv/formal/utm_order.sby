@@ -1,0 +1,51 @@
+# No packet lost, duplicated or reordered within its queue: make formal runs every task
+[tasks]
+queues writer
+count writer
+egress port
+egress_user port
+reach_queues writer
+reach_egress port
+
+[options]
+count: mode prove
+~count: mode bmc
+queues: depth 16
+egress: depth 24
+egress_user: depth 28
+reach_queues: depth 16
+reach_egress: depth 25
+reach_queues: expect fail
+reach_egress: expect fail
+timeout 840
+
+[engines]
+count: abc pdr
+~count: abc bmc3
+
+[script]
+writer: read_slang -DUTM_SMALL -DUTM_FORMAL_ORDER -DUTM_FORMAL_REACH -DUTM_FORMAL_CELL_SOURCE -DUTM_FORMAL_FREE_ADMIT -DUTM_FORMAL_FREE_SCHED -DUTM_FORMAL_FREE_DEQ -F dv/formal/utm_formal.f --top utm_formal_top
+port: read_slang -DUTM_SMALL -DUTM_FORMAL_EGRESS -DUTM_FORMAL_REACH -DUTM_FORMAL_FREE_ADMIT -DUTM_FORMAL_FREE_SCHED -F dv/formal/utm_formal.f --top utm_formal_top
+prep -top utm_formal_top
+# Memories are mapped here so that reads past the end of a short FIFO get
+# witness names, and bracketed names are hidden so that traces replay.
+memory_map -formal
+rename -hide w:*\[*\]
+opt_clean
+queues: chformal -assert -remove c:u_props.order_count_match c:u_props.reach_*
+count: chformal -assert -remove t:$check c:u_props.order_count_match %d
+egress: chformal -assert -remove c:u_props.order_egress_user c:u_props.reach_*
+egress_user: chformal -assert -remove t:$check c:u_props.order_egress_user %d
+reach_queues: chformal -assert -remove t:$check c:u_props.reach_order %d
+reach_egress: chformal -assert -remove t:$check c:u_props.reach_egress %d
+# Each task must keep exactly the assertions it names
+queues: select -assert-count 5 c:u_props.order_*
+count: select -assert-count 1 c:u_props.order_*
+egress: select -assert-count 4 c:u_props.order_*
+egress_user: select -assert-count 1 c:u_props.order_*
+reach_queues: select -assert-count 1 c:u_props.reach_*
+reach_egress: select -assert-count 1 c:u_props.reach_*
+
+[files]
+rtl rtl
+dv/formal dv/formal

@@ -1,0 +1,452 @@
+// Concurrent twins of the proof properties, bound to utm_top for simulation
+module utm_formal_props_sva
+  import utm_pkg::*;
+  import utm_ghost_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+          utm_adm_if                       adm,
+          utm_cell_if                      cells,
+          utm_qlink_if                     qlink,
+          utm_pop_if                       pop,
+          utm_pkt_if                       pkt,
+          utm_unlink_if                    unlink,
+          utm_qstate_if                    qstate,
+          utm_class_if                     cls,
+          utm_po_if                        po,
+          utm_cfg_if                       cfg,
+          utm_splice_if                    discard_splice,
+          utm_splice_if                    release_splice,
+          utm_splice_if                    pushout_splice,
+    input logic                            m_axis_tvalid,
+    input logic                            m_axis_tready,
+    input logic         [   KeepWidth-1:0] m_axis_tkeep,
+    input logic                            m_axis_tlast,
+    input logic         [OutUserWidth-1:0] m_axis_tuser,
+    input logic         [  PauseWidth-1:0] pause_rx
+);
+
+  // Ghost models
+  logic [NumCells-1:0] used;
+  cell_t owner[NumCells];
+  logic [NumCells-1:0] has_next;
+  pkt_state_e state[NumCells];
+  logic [NumCells-1:0] used_now;
+  logic [NumCells-1:0] has_prev_now;
+  pkt_state_e state_now[NumCells];
+  logic [NumCells-1:0] loose;
+  logic [NumCells-1:0] taken_last;
+  logic [NumCells-1:0] recycled;
+  count_t writing_count;
+  count_t link_cells;
+
+  utm_ghost_cells u_ghost_cells (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cells         (cells),
+      .qlink         (qlink),
+      .pkt           (pkt),
+      .unlink        (unlink),
+      .discard_splice(discard_splice),
+      .release_splice(release_splice),
+      .pushout_splice(pushout_splice),
+      .used          (used),
+      .owner         (owner),
+      .has_next      (has_next),
+      .state         (state),
+      .used_now      (used_now),
+      .has_prev_now  (has_prev_now),
+      .state_now     (state_now),
+      .loose         (loose),
+      .taken_last    (taken_last),
+      .recycled      (recycled),
+      .writing_count (writing_count),
+      .link_cells    (link_cells)
+  );
+  queue_t ghost_pop_queue;
+  queue_t ghost_evict_queue;
+  cell_t ghost_evict_named;
+  count_t queue_count[NumQueues];
+  cell_t queue_head[NumQueues];
+  cell_t queue_tail[NumQueues];
+  count_t view_count[NumQueues];
+  cell_t view_head[NumQueues];
+  cell_t view_tail[NumQueues];
+  count_t view_cells[NumQueues];
+  cell_t pkt_last[NumCells];
+  len_t pkt_length[NumCells];
+
+  utm_ghost_queues u_ghost_queues (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .qlink      (qlink),
+      .pkt        (pkt),
+      .unlink     (unlink),
+      .pop_queue  (ghost_pop_queue),
+      .evict_queue(ghost_evict_queue),
+      .evict_named(ghost_evict_named),
+      .count      (queue_count),
+      .head       (queue_head),
+      .tail       (queue_tail),
+      .view_count (view_count),
+      .view_head  (view_head),
+      .view_tail  (view_tail),
+      .view_cells (view_cells),
+      .last       (pkt_last),
+      .length     (pkt_length)
+  );
+
+  logic egress_empty;
+  logic egress_full;
+  logic egress_beat;
+  logic egress_first_beat;
+  logic egress_user_match;
+  logic egress_last_match;
+  logic egress_keep_match;
+
+  utm_ghost_egress u_ghost_egress (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pkt          (pkt),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tkeep (m_axis_tkeep),
+      .m_axis_tuser (m_axis_tuser),
+      .empty        (egress_empty),
+      .full         (egress_full),
+      .beat         (egress_beat),
+      .first_beat   (egress_first_beat),
+      .user_match   (egress_user_match),
+      .last_match   (egress_last_match),
+      .keep_match   (egress_keep_match)
+  );
+
+  class_pool_cfg_t pool[NumClasses];
+
+  utm_ghost_config u_ghost_config (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .pool (pool)
+  );
+
+  logic   arrival_pending;
+  logic   run_active;
+  class_t run_class;
+  logic   run_now;
+  logic   arrival_started;
+  logic   arrival_evicted;
+  pool_t  margin_best;
+  logic   pushout_mode;
+
+  utm_ghost_admission u_ghost_admission (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .adm         (adm),
+      .po          (po),
+      .unlink      (unlink),
+      .cls         (cls),
+      .pool        (pool),
+      .pending     (arrival_pending),
+      .run_active  (run_active),
+      .run_class   (run_class),
+      .run_now     (run_now),
+      .started     (arrival_started),
+      .evicted     (arrival_evicted),
+      .margin_best (margin_best),
+      .pushout_mode(pushout_mode)
+  );
+  logic [3:0] waited[NumClasses];
+
+  utm_ghost_progress u_ghost_progress (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pkt          (pkt),
+      .qstate       (qstate),
+      .cls          (cls),
+      .cfg          (cfg),
+      .pause_rx     (pause_rx),
+      .m_axis_tready(m_axis_tready),
+      .waited       (waited)
+  );
+
+  // Audio is the top class. Shaped to at most a quarter byte per cycle with a
+  // burst of 64 bytes, it can take at most two decisions in a row (each costs
+  // 64 bytes or more and needs a bucket of zero or more), and we allow one
+  // more for a decision already under way. Audio itself, being strict, waits
+  // for at most the one decision under way.
+  localparam int unsigned Audio = NumClasses - 1;
+  localparam int unsigned AudioRateMax = 1 << (RateFracBits - 2);
+  localparam int unsigned AudioBurstMax = 64;
+  localparam int unsigned LowClassWait = 3;
+  localparam int unsigned AudioWait = 1;
+
+  logic audio_shaped;
+
+  assign audio_shaped = cfg.class_sched[Audio].strict && cfg.class_sched[Audio].shaped &&
+      (cfg.class_sched[Audio].rate <= RateWidth'(AudioRateMax)) &&
+      (cfg.class_sched[Audio].burst <= BurstWidth'(AudioBurstMax));
+
+  // Event decodes
+  logic   take;
+  logic   chain;
+  logic   open;
+  logic   link;
+  logic   evict;
+  logic   discard_go;
+  logic   release_go;
+  logic   pushout_go;
+  cell_t  chain_owner;
+  logic   link_size_ok;
+  class_t victim_class;
+
+  assign take = cells.free_valid && cells.free_take;
+  assign chain = cells.chain_valid;
+  assign open = qlink.open_valid;
+  assign link = qlink.valid && qlink.ready;
+  assign evict = unlink.done && unlink.accepted;
+  assign discard_go = discard_splice.valid && discard_splice.ready;
+  assign release_go = release_splice.valid && release_splice.ready;
+  assign pushout_go = pushout_splice.valid && pushout_splice.ready;
+  assign chain_owner = owner[cells.chain_cell];
+  assign link_size_ok = (link_cells == count_t'(cells_of(qlink.length)));
+  assign victim_class = cls.queue_class[ghost_evict_queue];
+
+  // Class counters within the buffer, in-flight cells within occupancy
+  logic counts_bounded;
+
+  always_comb begin
+    counts_bounded = (cls.total <= count_t'(NumCells));
+    for (int k = 0; k < NumClasses; k++) begin
+      counts_bounded &= (cls.occupancy[k] <= count_t'(NumCells)) &&
+          (cls.in_flight[k] <= cls.occupancy[k]);
+    end
+  end
+
+  // Queue registers against the ghost lists
+  logic [NumQueues-1:0] count_match;
+  logic [NumQueues-1:0] head_match;
+  logic [NumQueues-1:0] tail_match;
+  logic [NumQueues-1:0] cells_match;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      count_match[q] = (qstate.pkt_count[q] == view_count[q]) &&
+          (qstate.nonempty[q] == (view_count[q] != '0));
+      head_match[q] = (view_count[q] == '0) || ((qstate.head[q] == view_head[q]) &&
+          (qstate.head_length[q] == pkt_length[view_head[q]]));
+      tail_match[q] = (view_count[q] == '0) || ((qstate.tail[q] == view_tail[q]) &&
+          (qstate.tail_length[q] == pkt_length[view_tail[q]]));
+      cells_match[q] = (qstate.cell_count[q] == view_cells[q]);
+    end
+  end
+
+
+  // Cells: free or in exactly one packet
+  cells_offer_free :
+  assert property (@(posedge clk) disable iff (!rst_n) cells.free_valid |-> !used[cells.free_cell]);
+  cells_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) cells.free_take |-> cells.free_valid);
+  cells_open_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open |-> (used_now[qlink.open_first] && !has_prev_now[qlink.open_first] && (state[qlink.open_first] == PktIdle) && (writing_count == '0)));
+  cells_chain_from_writing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chain |-> (used[cells.chain_cell] && !has_next[cells.chain_cell] && (state_now[chain_owner] == PktWriting)));
+  cells_chain_to_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chain |-> (used_now[cells.chain_next] && !has_prev_now[cells.chain_next] && (state_now[cells.chain_next] == PktIdle) && (cells.chain_next != cells.chain_cell)));
+  cells_link_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link |-> ((state[qlink.first] == PktWriting) && used[qlink.last] && (owner[qlink.last] == qlink.first) && !has_next[qlink.last] && link_size_ok));
+  cells_handoff_linked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pkt.valid |-> ((state[pkt.desc.first] == PktLinked) && (owner[pkt.desc.last] == pkt.desc.first) && !has_next[pkt.desc.last]));
+  cells_evict_linked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evict |-> ((state[unlink.victim_first] == PktLinked) && (owner[unlink.victim_last] == unlink.victim_first) && !has_next[unlink.victim_last]));
+  cells_release_reading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pkt.released |-> (state[pkt.released_first] == PktReading));
+  cells_discard_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      discard_go |-> ((state[discard_splice.first] == PktWriting) && used[discard_splice.last] && (owner[discard_splice.last] == discard_splice.first) && !has_next[discard_splice.last]));
+  cells_release_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_go |-> (((state[release_splice.first] == PktReleased) || ((state[release_splice.first] == PktReading) && pkt.released && (pkt.released_first == release_splice.first))) && used[release_splice.last] && (owner[release_splice.last] == release_splice.first) && !has_next[release_splice.last]));
+  cells_pushout_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pushout_go |-> ((state[pushout_splice.first] == PktEvicted) && used[pushout_splice.last] && (owner[pushout_splice.last] == pushout_splice.first) && !has_next[pushout_splice.last]));
+
+  // The writer opens a packet or chains a cell one cycle after the take.
+  cells_in_one_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) ((loose & ~taken_last) == '0));
+
+  // Packets: none lost, duplicated or reordered within a queue
+  order_pop_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pkt.valid |-> ((queue_count[ghost_pop_queue] != '0) && (pkt.desc.first == queue_head[ghost_pop_queue]) && (pkt.desc.last == pkt_last[pkt.desc.first]) && (pkt.desc.length == pkt_length[pkt.desc.first])));
+  order_evict_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evict |-> ((queue_count[ghost_evict_queue] != '0) && (unlink.victim_first == ghost_evict_named) && (unlink.victim_first == queue_tail[ghost_evict_queue]) && (unlink.victim_last == pkt_last[unlink.victim_first]) && (unlink.victim_length == pkt_length[unlink.victim_first])));
+  order_count_match :
+  assert property (@(posedge clk) disable iff (!rst_n) (count_match == '1));
+  order_head_match :
+  assert property (@(posedge clk) disable iff (!rst_n) (head_match == '1));
+  order_tail_match :
+  assert property (@(posedge clk) disable iff (!rst_n) (tail_match == '1));
+  order_cells_match :
+  assert property (@(posedge clk) disable iff (!rst_n) (cells_match == '1));
+
+  // Egress: packets leave whole, in handoff order, with their queue and class
+  order_egress_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> !egress_empty);
+  order_egress_user :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && egress_first_beat |-> egress_user_match);
+  order_egress_last :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> egress_last_match);
+  order_egress_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_axis_tlast |-> egress_keep_match);
+  order_egress_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pkt.valid && egress_full |-> egress_beat && m_axis_tlast);
+
+  // Pushout: victims of lower lossy classes only, never written or read
+  pushout_arrival_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      po.start |-> (arrival_pending && pushout_mode));
+  pushout_unlink_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) unlink.valid |-> run_now);
+  pushout_victim_lower :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evict |-> (run_active && (victim_class < run_class)));
+  pushout_victim_lossy :
+  assert property (@(posedge clk) disable iff (!rst_n) evict |-> !pool[victim_class].lossless);
+  pushout_victim_not_writing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evict |-> !(qstate.writing_valid && (qstate.writing_first == unlink.victim_first)));
+  pushout_victim_not_reading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evict |-> !((qstate.reading_valid[0] && (qstate.reading_first[0] == unlink.victim_first)) || (qstate.reading_valid[1] && (qstate.reading_first[1] == unlink.victim_first))));
+  pushout_victim_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evict |-> ((queue_count[ghost_evict_queue] != '0) && (unlink.victim_first == queue_tail[ghost_evict_queue])));
+
+  // Admission: an arrival that cannot fit evicts nothing
+  fit_evict_for_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n) evict |-> arrival_pending);
+  fit_start_for_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      po.start |-> (arrival_pending && pushout_mode && (margin_best >= 0)));
+  fit_refused_keeps_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm.resp_valid && !adm.resp_admit |-> !arrival_started && !arrival_evicted);
+  fit_unfit_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm.resp_valid && arrival_pending && pushout_mode && (margin_best < 0) |-> !adm.resp_admit);
+  fit_counts_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) counts_bounded);
+
+  // Progress: with audio shaped, every eligible class is served within a bound
+  progress_low_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      audio_shaped |-> (waited[0] <= 4'(LowClassWait)));
+  progress_audio :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      audio_shaped |-> (waited[Audio] <= 4'(AudioWait)));
+
+  // Events a bounded run must reach to mean anything
+  logic seen_recycle;
+  logic seen_link;
+  logic seen_discard;
+  logic seen_release;
+  logic seen_evict_splice;
+  logic seen_deep_pop;
+  logic seen_deep_evict;
+  logic seen_egress;
+  logic seen_evict;
+  logic seen_refusal;
+  logic seen_run_admit;
+  logic seen_low_wait;
+  logic seen_audio_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_recycle      <= 1'b0;
+      seen_link         <= 1'b0;
+      seen_discard      <= 1'b0;
+      seen_release      <= 1'b0;
+      seen_evict_splice <= 1'b0;
+      seen_deep_pop     <= 1'b0;
+      seen_deep_evict   <= 1'b0;
+      seen_egress       <= 1'b0;
+      seen_evict        <= 1'b0;
+      seen_refusal      <= 1'b0;
+      seen_run_admit    <= 1'b0;
+      seen_low_wait     <= 1'b0;
+      seen_audio_wait   <= 1'b0;
+    end else begin
+      seen_recycle <= seen_recycle || (take && recycled[cells.free_cell]);
+      seen_link <= seen_link || link;
+      seen_discard <= seen_discard || discard_go;
+      seen_release <= seen_release || release_go;
+      seen_evict_splice <= seen_evict_splice || pushout_go;
+      seen_deep_pop <= seen_deep_pop || (pkt.valid && (queue_count[ghost_pop_queue] > count_t'(1)));
+      seen_deep_evict <= seen_deep_evict ||
+          (evict && (queue_count[ghost_evict_queue] > count_t'(1)));
+      seen_egress <= seen_egress || (egress_beat && m_axis_tlast);
+      seen_evict <= seen_evict || evict;
+      seen_refusal <= seen_refusal || (adm.resp_valid && !adm.resp_admit && arrival_pending &&
+                                       pushout_mode && (margin_best < 0));
+      seen_run_admit <= seen_run_admit || (adm.resp_valid && adm.resp_admit && arrival_started);
+      seen_low_wait <= seen_low_wait || (waited[0] != '0);
+      seen_audio_wait <= seen_audio_wait || (waited[Audio] != '0);
+    end
+  end
+
+
+  // Events the proofs must reach, as covers
+  reach_cells :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seen_link && seen_discard && seen_release && seen_evict_splice);
+  reach_recycle :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_recycle);
+  reach_order :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_deep_pop && seen_deep_evict);
+  reach_egress :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_deep_pop && seen_egress);
+  reach_pushout :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_evict);
+  reach_fit :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_refusal && seen_run_admit);
+  reach_progress :
+  cover property (@(posedge clk) disable iff (!rst_n) seen_low_wait && seen_audio_wait);
+
+endmodule
+
+bind utm_top utm_formal_props_sva u_formal_props_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .adm           (adm),
+    .cells         (cells),
+    .qlink         (qlink),
+    .pop           (pop),
+    .pkt           (pkt),
+    .unlink        (unlink),
+    .qstate        (qstate),
+    .cls           (cls),
+    .po            (po),
+    .cfg           (cfg),
+    .discard_splice(discard_splice),
+    .release_splice(release_splice),
+    .pushout_splice(pushout_splice),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready),
+    .m_axis_tkeep  (m_axis_tkeep),
+    .m_axis_tlast  (m_axis_tlast),
+    .m_axis_tuser  (m_axis_tuser),
+    .pause_rx      (pause_rx)
+);
