@@ -170,7 +170,7 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
                                 again to at least every reserve                             drops, pushout
    one_packet_queues            Every queue with one packet, and a link meeting the pop     link and pop pending at a
                                 of the only packet of a queue (150 times)                   decision
-   packet_sizes                 64 to 96, 120 to 136 and 9,184 to 9,216 bytes, 1,500,      every last-beat fill
+   packet_sizes                 64 to 96, 120 to 136 and 9,184 to 9,216 bytes, 1,500 and    every last-beat fill
                                 1,518
    reset_traffic                Reset in mid-traffic three times, then an ingress beat,     ID read in the first cycle,
                                 an APB read and TREADY in the first cycle after             beat taken in that cycle

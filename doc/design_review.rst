@@ -1,0 +1,64 @@
+Design review
+=============
+
+The plan of the block was reviewed before any RTL was written, by readers who
+had no part in it and had only the requirements and the plan. They worked
+concrete cases through it and reported the faults they could show. A second
+reading of the plan later added four cases (S1 to S4). The table keeps each
+case, the fix that went into the plan and the specification, and the test or
+run that covers it. Test names are those of the test list, and a run is named
+by its make target.
+
+.. table:: Findings
+
+   ====  ==================================================  ========  =====================================================  ============================================================
+   No.   Failing case                                        Severity  Fix                                                    Covered by
+   ====  ==================================================  ========  =====================================================  ============================================================
+   1     A pop already under way when a pushout decision     serious   Pops of classes below the arrival are checked against  top_pop_at_pushout
+         samples E takes the only evictable packet, so the             a slack of F + E - s from the decision until the run
+         run frees cells twice or hangs.                               ends. An eviction names its victim and is refused if
+                                                                       the victim moved.
+   2     A link into the victim queue lands in the cycle of  serious   The queue manager runs one operation per cycle, each   top_pushout_tail_arriving, top_one_packet_queues, qmgr_unit
+         an eviction, so the wrong packet is evicted or the            seeing the state the previous one left, and forwards
+         new packet's cells leak.                                      its descriptor writes. Links into victim classes wait
+                                                                       until the run ends.
+   3     A map commit's walk and a packet linking into a     serious   The walk starts only when nothing admitted is still    top_map_rewrite, top_xoff_map_commit
+         remapped queue both move that packet's cells, so              being written and no run is active, and it moves a
+         one class counter underflows.                                 queue's cells in the cycle it switches the queue.
+   4     The next packet is chosen at the last read of the   serious   Dequeue asks when the unsent beats fall to a per-port  top_audio_latency_100m, _2g5, _10g
+         current one, so audio waits for the output FIFO               lookahead register.
+         and a jumbo, over the latency target.
+   5     A blanket hold on lower-class pops during pushout   serious   The hold is replaced by the pop slack of finding 1,    top_video_storm_share
+         starves a backlogged class in a video storm.                  and a refused pop keeps its deficits.
+   6     F counts cells that do not exist (reserves over     serious   F uses max(O, R + H) for lossless classes, a COMMIT    top_pool_overclaim, top_overclaim, top_registers
+         the buffer, a headroom lowered under the                      whose reserves and headrooms exceed the buffer is
+         occupancy, a full queue remapped into audio), so              refused, and every admission checks the total.
+         the writer waits for cells.
+   7     A release credited during a run is seen through     serious   Credits of releases and discards are deferred to the   top_pushout_release_discard (discard just before the run)
+         stale E and F, so the loop evicts a packet that               end of the run. Their cells return at once.
+         was no longer needed.
+   8     DRR that credits one round per cycle needs 143      serious   Deficits may go negative and owed rounds are credited  top_utilization_10g, top_shaper_jumbo, sched_unit
+         cycles to reach a jumbo behind a 64-byte quantum,             in the background while the previous packet is sent.
+         so 10 Gb/s reaches only 96.7%.
+   9     A port bucket debited with the overhead delays      serious   Strict classes may pass the port bucket from minus     top_audio_behind_jumbo_100m
+         audio after a jumbo by the overhead bytes, 720                the overhead (narrowed by S4), and the MAC model
+         cycles at 100 Mb/s.                                           takes a first beat once the previous data has gone.
+   10    A shaper that adds, caps and debits in one cycle    serious   Compare against burst minus rate precomputed, fold     make synth (the scheduler meets the clock; see README)
+         takes about 2.5 ns at the slow corner.                        the debit in with a compressor, one carry chain per
+                                                                       cycle.
+   11    A packet being written whose queue was remapped     serious   Covered by the fix of finding 3.                       not covered: no test commits a map while a run waits
+         links during a run and shrinks F + E, so the run
+         hangs.
+   12    The headroom budget omitted the beats waiting in    minor     The budget counts the 16-beat FIFO. Holds stop the     top_xoff_map_commit
+         the ingress FIFO during an admission hold.                    ingress rather than add cells. H = 320 stands.
+   S1    F clamped at zero lets a run start that can never   serious   F stays signed in the fit test, the F + E test and     top_negative_free_space, admit_unit
+         make room after a reserve is raised, so the                   the slack, and is clamped only for the dynamic
+         ingress hangs.                                                threshold.
+   S2    A pop one cycle before a decision is missing from   serious   Pops accepted since E was summed are taken out of E    top_pop_at_pushout, admit_unit
+         the registered E, so the run can hang.                        before the decision.
+   S3    A request held during a map commit keeps its old    serious   Admission looks the class up in its own active map in  top_map_rewrite, top_xoff_map_commit
+         class and corrupts the class counters.                        the cycle it takes the request and returns it.
+   S4    Audio misses its latency at 100 Mb/s behind a long  serious   Only classes with the PORT_EARLY bit (audio) pass the  top_audio_behind_control_100m
+         network-control packet that was chosen at the                 port bucket from minus the overhead. The bound
+         early port threshold.                                         holds for a port burst of zero.
+   ====  ==================================================  ========  =====================================================  ============================================================
