@@ -1,5 +1,6 @@
 // Ghost models and the concurrent twins of the proof properties, bound to utm_top
 // (paths relative to this list, read with -F after the design)
++incdir+.
 utm_ghost_pkg.sv
 utm_ghost_cells.sv
 utm_ghost_queues.sv

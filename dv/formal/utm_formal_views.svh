@@ -1,0 +1,216 @@
+// Ghost models and their views, shared by the proof properties and their twins
+  // Ghost models
+  logic [NumCells-1:0] used;
+  cell_t owner[NumCells];
+  logic [NumCells-1:0] has_next;
+  pkt_state_e state[NumCells];
+  logic [NumCells-1:0] used_now;
+  logic [NumCells-1:0] has_prev_now;
+  pkt_state_e state_now[NumCells];
+  logic [NumCells-1:0] loose;
+  logic [NumCells-1:0] taken_last;
+  logic [NumCells-1:0] recycled;
+  count_t writing_count;
+  count_t link_cells;
+
+  utm_ghost_cells u_ghost_cells (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cells         (cells),
+      .qlink         (qlink),
+      .pkt           (pkt),
+      .unlink        (unlink),
+      .discard_splice(discard_splice),
+      .release_splice(release_splice),
+      .pushout_splice(pushout_splice),
+      .used          (used),
+      .owner         (owner),
+      .has_next      (has_next),
+      .state         (state),
+      .used_now      (used_now),
+      .has_prev_now  (has_prev_now),
+      .state_now     (state_now),
+      .loose         (loose),
+      .taken_last    (taken_last),
+      .recycled      (recycled),
+      .writing_count (writing_count),
+      .link_cells    (link_cells)
+  );
+  queue_t ghost_pop_queue;
+  queue_t ghost_evict_queue;
+  cell_t ghost_evict_named;
+  count_t queue_count[NumQueues];
+  cell_t queue_head[NumQueues];
+  cell_t queue_tail[NumQueues];
+  count_t view_count[NumQueues];
+  cell_t view_head[NumQueues];
+  cell_t view_tail[NumQueues];
+  count_t view_cells[NumQueues];
+  cell_t pkt_last[NumCells];
+  len_t pkt_length[NumCells];
+
+  utm_ghost_queues u_ghost_queues (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .qlink      (qlink),
+      .pkt        (pkt),
+      .unlink     (unlink),
+      .pop_queue  (ghost_pop_queue),
+      .evict_queue(ghost_evict_queue),
+      .evict_named(ghost_evict_named),
+      .count      (queue_count),
+      .head       (queue_head),
+      .tail       (queue_tail),
+      .view_count (view_count),
+      .view_head  (view_head),
+      .view_tail  (view_tail),
+      .view_cells (view_cells),
+      .last       (pkt_last),
+      .length     (pkt_length)
+  );
+
+  logic egress_empty;
+  logic egress_full;
+  logic egress_beat;
+  logic egress_first_beat;
+  logic egress_user_match;
+  logic egress_last_match;
+  logic egress_keep_match;
+
+  utm_ghost_egress u_ghost_egress (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pkt          (pkt),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tkeep (m_axis_tkeep),
+      .m_axis_tuser (m_axis_tuser),
+      .empty        (egress_empty),
+      .full         (egress_full),
+      .beat         (egress_beat),
+      .first_beat   (egress_first_beat),
+      .user_match   (egress_user_match),
+      .last_match   (egress_last_match),
+      .keep_match   (egress_keep_match)
+  );
+
+  class_pool_cfg_t pool[NumClasses];
+
+  utm_ghost_config u_ghost_config (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .pool (pool)
+  );
+
+  logic   arrival_pending;
+  logic   run_active;
+  class_t run_class;
+  logic   run_now;
+  logic   arrival_started;
+  logic   arrival_evicted;
+  pool_t  margin_best;
+  logic   pushout_mode;
+
+  utm_ghost_admission u_ghost_admission (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .adm         (adm),
+      .po          (po),
+      .unlink      (unlink),
+      .cls         (cls),
+      .pool        (pool),
+      .pending     (arrival_pending),
+      .run_active  (run_active),
+      .run_class   (run_class),
+      .run_now     (run_now),
+      .started     (arrival_started),
+      .evicted     (arrival_evicted),
+      .margin_best (margin_best),
+      .pushout_mode(pushout_mode)
+  );
+  logic [3:0] waited[NumClasses];
+
+  utm_ghost_progress u_ghost_progress (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pkt          (pkt),
+      .qstate       (qstate),
+      .cls          (cls),
+      .cfg          (cfg),
+      .pause_rx     (pause_rx),
+      .m_axis_tready(m_axis_tready),
+      .waited       (waited)
+  );
+
+  // Audio is the top class. Shaped to at most a quarter byte per cycle with a
+  // burst of 64 bytes, it can take at most two decisions in a row (each costs
+  // 64 bytes or more and needs a bucket of zero or more), and we allow one
+  // more for a decision already under way. Audio itself, being strict, waits
+  // for at most the one decision under way.
+  localparam int unsigned Audio = NumClasses - 1;
+  localparam int unsigned AudioRateMax = 1 << (RateFracBits - 2);
+  localparam int unsigned AudioBurstMax = 64;
+  localparam int unsigned LowClassWait = 3;
+  localparam int unsigned AudioWait = 1;
+
+  logic audio_shaped;
+
+  assign audio_shaped = cfg.class_sched[Audio].strict && cfg.class_sched[Audio].shaped &&
+      (cfg.class_sched[Audio].rate <= RateWidth'(AudioRateMax)) &&
+      (cfg.class_sched[Audio].burst <= BurstWidth'(AudioBurstMax));
+
+  // Event decodes
+  logic   take;
+  logic   chain;
+  logic   open;
+  logic   link;
+  logic   evict;
+  logic   discard_go;
+  logic   release_go;
+  logic   pushout_go;
+  cell_t  chain_owner;
+  logic   link_size_ok;
+  class_t victim_class;
+
+  assign take = cells.free_valid && cells.free_take;
+  assign chain = cells.chain_valid;
+  assign open = qlink.open_valid;
+  assign link = qlink.valid && qlink.ready;
+  assign evict = unlink.done && unlink.accepted;
+  assign discard_go = discard_splice.valid && discard_splice.ready;
+  assign release_go = release_splice.valid && release_splice.ready;
+  assign pushout_go = pushout_splice.valid && pushout_splice.ready;
+  assign chain_owner = owner[cells.chain_cell];
+  assign link_size_ok = (link_cells == count_t'(cells_of(qlink.length)));
+  assign victim_class = cls.queue_class[ghost_evict_queue];
+
+  // Class counters within the buffer, in-flight cells within occupancy
+  logic counts_bounded;
+
+  always_comb begin
+    counts_bounded = (cls.total <= count_t'(NumCells));
+    for (int k = 0; k < NumClasses; k++) begin
+      counts_bounded &= (cls.occupancy[k] <= count_t'(NumCells)) &&
+          (cls.in_flight[k] <= cls.occupancy[k]);
+    end
+  end
+
+  // Queue registers against the ghost lists
+  logic [NumQueues-1:0] count_match;
+  logic [NumQueues-1:0] head_match;
+  logic [NumQueues-1:0] tail_match;
+  logic [NumQueues-1:0] cells_match;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      count_match[q] = (qstate.pkt_count[q] == view_count[q]) &&
+          (qstate.nonempty[q] == (view_count[q] != '0));
+      head_match[q] = (view_count[q] == '0) || ((qstate.head[q] == view_head[q]) &&
+          (qstate.head_length[q] == pkt_length[view_head[q]]));
+      tail_match[q] = (view_count[q] == '0) || ((qstate.tail[q] == view_tail[q]) &&
+          (qstate.tail_length[q] == pkt_length[view_tail[q]]));
+      cells_match[q] = (qstate.cell_count[q] == view_cells[q]);
+    end
+  end
