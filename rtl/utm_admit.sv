@@ -23,11 +23,6 @@ module utm_admit
 );
 
   localparam int unsigned SumWidth = CountWidth + 6;
-  localparam int unsigned QueueShift = $clog2(NumQueues / NumClasses);
-  localparam int unsigned AudioClass = NumClasses - 1;
-`ifndef UTM_SMALL
-  localparam int unsigned VideoClass = 5;
-`endif
 
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [CountWidth:0] excess_t;
@@ -42,32 +37,6 @@ module utm_admit
     Walk,
     Settle
   } state_e;
-
-  // Pool reset values
-  function automatic class_pool_cfg_t reset_pool(int unsigned k);
-    class_pool_cfg_t pool;
-    pool = '0;
-    pool.alpha = AlphaWidth'(AlphaUnity);
-`ifdef UTM_SMALL
-    pool.reserve = (k == AudioClass) ? count_t'(4) : count_t'(1);
-    if (k == AudioClass) begin
-      pool.lossless = 1'b1;
-      pool.headroom = count_t'(4);
-      pool.xoff = count_t'(4);
-      pool.xon = count_t'(3);
-    end
-`else
-    pool.reserve = (k == AudioClass) ? count_t'(512) : count_t'(32);
-    pool.pushout = (k == VideoClass);
-    if (k == AudioClass) begin
-      pool.lossless = 1'b1;
-      pool.headroom = count_t'(320);
-      pool.xoff = count_t'(512);
-      pool.xon = count_t'(448);
-    end
-`endif
-    return pool;
-  endfunction
 
   function automatic sum_t positive_part(sum_t value);
     return value > 0 ? value : '0;
@@ -533,7 +502,7 @@ module utm_admit
       deficit_q <= '0;
       slack <= '0;
       for (int q = 0; q < NumQueues; q++) begin
-        queue_class[q] <= class_t'(q >> QueueShift);
+        queue_class[q] <= reset_queue_class(q);
       end
       for (int k = 0; k < NumClasses; k++) begin
         pool[k] <= reset_pool(k);

@@ -1,17 +1,27 @@
 // Shared sizes, widths and types of the traffic manager
 package utm_pkg;
 
-  // Block size
+  // Block size and the reset values of its pools
 `ifdef UTM_SMALL
   localparam int unsigned NumCells = 16;
   localparam int unsigned NumQueues = 4;
   localparam int unsigned NumClasses = 2;
   localparam int unsigned MaxLenBytes = 512;
+  localparam int unsigned ResetAudioReserve = 4;
+  localparam int unsigned ResetAudioHeadroom = 4;
+  localparam int unsigned ResetAudioXoff = 4;
+  localparam int unsigned ResetAudioXon = 3;
+  localparam int unsigned ResetDataReserve = 1;
 `else
   localparam int unsigned NumCells = 2048;
   localparam int unsigned NumQueues = 64;
   localparam int unsigned NumClasses = 8;
   localparam int unsigned MaxLenBytes = 9216;
+  localparam int unsigned ResetAudioReserve = 512;
+  localparam int unsigned ResetAudioHeadroom = 320;
+  localparam int unsigned ResetAudioXoff = 512;
+  localparam int unsigned ResetAudioXon = 448;
+  localparam int unsigned ResetDataReserve = 32;
 `endif
   localparam int unsigned MinLenBytes = 64;
 
@@ -114,6 +124,57 @@ package utm_pkg;
     logic [LenWidth:0] rounded;
     rounded = {1'b0, length} + (LenWidth + 1)'(BeatBytes - 1);
     return PktBeatsWidth'(rounded >> $clog2(BeatBytes));
+  endfunction
+
+  // Reset profile of the port: audio on top, then network control and video
+  // when there are classes for them, data below
+  localparam int unsigned AudioClass = NumClasses - 1;
+  localparam int unsigned ControlClass = NumClasses - 2;
+  localparam int unsigned VideoClass = NumClasses - 3;
+  localparam bit HasControlVideo = NumClasses > 2;
+  localparam int unsigned QueuesPerClass = NumQueues / NumClasses;
+  localparam int unsigned ResetQuantum = 2048;
+  localparam int unsigned ResetRate = 'h100000;
+  localparam int unsigned ResetClassBurst = 16384;
+  localparam int unsigned ResetOverhead = 20;
+  localparam int unsigned ResetLookahead = 4;
+
+  // Reset values, shared by the active and the shadow copies
+  function automatic class_t reset_queue_class(int unsigned q);
+    return class_t'(q / QueuesPerClass);
+  endfunction
+
+  function automatic class_pool_cfg_t reset_pool(int unsigned k);
+    class_pool_cfg_t value;
+    value.lossless = k == AudioClass;
+    value.pushout  = HasControlVideo && k == VideoClass;
+    value.alpha    = AlphaWidth'(AlphaUnity);
+    value.reserve  = count_t'(k == AudioClass ? ResetAudioReserve : ResetDataReserve);
+    value.headroom = count_t'(k == AudioClass ? ResetAudioHeadroom : 0);
+    value.xoff     = count_t'(k == AudioClass ? ResetAudioXoff : 0);
+    value.xon      = count_t'(k == AudioClass ? ResetAudioXon : 0);
+    return value;
+  endfunction
+
+  function automatic class_sched_cfg_t reset_class_sched(int unsigned k);
+    class_sched_cfg_t value;
+    value.strict     = k == AudioClass || (HasControlVideo && k == ControlClass);
+    value.shaped     = 1'b0;
+    value.port_early = k == AudioClass;
+    value.quantum    = QuantumWidth'(ResetQuantum);
+    value.rate       = RateWidth'(ResetRate);
+    value.burst      = BurstWidth'(ResetClassBurst);
+    return value;
+  endfunction
+
+  function automatic port_sched_cfg_t reset_port_sched();
+    port_sched_cfg_t value;
+    value.shaped    = 1'b0;
+    value.rate      = RateWidth'(ResetRate);
+    value.burst     = '0;
+    value.overhead  = OverheadWidth'(ResetOverhead);
+    value.lookahead = LookaheadWidth'(ResetLookahead);
+    return value;
   endfunction
 
 endpackage

@@ -51,68 +51,11 @@ module utm_regs_config
   localparam int unsigned XonShift = 16;
   localparam int unsigned QueueQuantumShift = 16;
 
-  // Reset profile
-  localparam int unsigned AudioClass = NumClasses - 1;
-  localparam int unsigned ControlClass = NumClasses - 2;
-  localparam int unsigned VideoClass = NumClasses - 3;
-  localparam bit HasControlVideo = NumClasses > 2;
-`ifdef UTM_SMALL
-  localparam int unsigned AudioReserve = 4;
-  localparam int unsigned AudioHeadroom = 4;
-  localparam int unsigned AudioXoff = 4;
-  localparam int unsigned AudioXon = 3;
-  localparam int unsigned DataReserve = 1;
-`else
-  localparam int unsigned AudioReserve = 512;
-  localparam int unsigned AudioHeadroom = 320;
-  localparam int unsigned AudioXoff = 512;
-  localparam int unsigned AudioXon = 448;
-  localparam int unsigned DataReserve = 32;
-`endif
-  localparam int unsigned ResetQuantum = 2048;
-  localparam int unsigned ResetRate = 'h100000;
-  localparam int unsigned ResetClassBurst = 16384;
-  localparam int unsigned ResetOverhead = 20;
-  localparam int unsigned ResetLookahead = 4;
-  localparam int unsigned QueuesPerClass = NumQueues / NumClasses;
 
   // COMMIT check widths
   localparam int unsigned LowClasses = NumClasses / 2;
   localparam int unsigned NeedWidth = CountWidth + 1;
   localparam int unsigned SumWidth = CountWidth + ClassWidth + 1;
-
-  function automatic class_pool_cfg_t pool_reset(int unsigned k);
-    class_pool_cfg_t value;
-    value.lossless = k == AudioClass;
-    value.pushout  = HasControlVideo && k == VideoClass;
-    value.alpha    = AlphaWidth'(AlphaUnity);
-    value.reserve  = count_t'(k == AudioClass ? AudioReserve : DataReserve);
-    value.headroom = count_t'(k == AudioClass ? AudioHeadroom : 0);
-    value.xoff     = count_t'(k == AudioClass ? AudioXoff : 0);
-    value.xon      = count_t'(k == AudioClass ? AudioXon : 0);
-    return value;
-  endfunction
-
-  function automatic class_sched_cfg_t sched_reset(int unsigned k);
-    class_sched_cfg_t value;
-    value.strict     = k == AudioClass || (HasControlVideo && k == ControlClass);
-    value.shaped     = 1'b0;
-    value.port_early = k == AudioClass;
-    value.quantum    = QuantumWidth'(ResetQuantum);
-    value.rate       = RateWidth'(ResetRate);
-    value.burst      = BurstWidth'(ResetClassBurst);
-    return value;
-  endfunction
-
-  function automatic port_sched_cfg_t port_reset();
-    port_sched_cfg_t value;
-    value.shaped    = 1'b0;
-    value.rate      = RateWidth'(ResetRate);
-    value.burst     = '0;
-    value.overhead  = OverheadWidth'(ResetOverhead);
-    value.lookahead = LookaheadWidth'(ResetLookahead);
-    return value;
-  endfunction
 
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [31:0] mask);
     return (old & ~mask) | (data & mask);
@@ -193,8 +136,8 @@ module utm_regs_config
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        shadow_pool[k]  <= pool_reset(k);
-        shadow_sched[k] <= sched_reset(k);
+        shadow_pool[k]  <= reset_pool(k);
+        shadow_sched[k] <= reset_class_sched(k);
       end else if (write_class && class_index == class_t'(k)) begin
         case (class_reg)
           ClassMode: begin
@@ -231,7 +174,7 @@ module utm_regs_config
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        shadow_map[q]     <= class_t'(q / QueuesPerClass);
+        shadow_map[q]     <= reset_queue_class(q);
         shadow_quantum[q] <= QuantumWidth'(ResetQuantum);
       end else if (write_queue && queue_index == queue_t'(q)) begin
         shadow_map[q]     <= word[ClassWidth-1:0];
@@ -247,7 +190,7 @@ module utm_regs_config
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      shadow_port <= port_reset();
+      shadow_port <= reset_port_sched();
     end else begin
       if (write_port_ctrl) begin
         shadow_port.shaped <= port_ctrl_merged[0];
@@ -320,12 +263,12 @@ module utm_regs_config
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int k = 0; k < NumClasses; k++) begin
-        cfg.class_sched[k] <= sched_reset(k);
+        cfg.class_sched[k] <= reset_class_sched(k);
       end
       for (int q = 0; q < NumQueues; q++) begin
         cfg.queue_quantum[q] <= QuantumWidth'(ResetQuantum);
       end
-      cfg.port <= port_reset();
+      cfg.port <= reset_port_sched();
     end else if (egr_load) begin
       cfg.class_sched   <= shadow_sched;
       cfg.queue_quantum <= shadow_quantum;
