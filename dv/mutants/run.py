@@ -45,6 +45,12 @@ def line_holds(root, row):
     return 0 < number <= len(lines) and lines[number - 1] == row["old"], lines
 
 
+def holders(row):
+    """Numbers of the lines of the row's file that hold its old text."""
+    lines = line_holds(ROOT, row)[1]
+    return [number for number, line in enumerate(lines, 1) if line == row["old"]]
+
+
 def prepare(folder, row=None):
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
@@ -86,6 +92,9 @@ def main():
     parser.add_argument("--update", action="store_true",
                         help="write the outcomes into the table, and drop rows that no longer build "
                              "or whose line is gone")
+    parser.add_argument("--relocate", action="store_true",
+                        help="move rows whose old text now stands on exactly one other line of "
+                             "their file to that line, then stop without running")
     args = parser.parse_args()
 
     try:
@@ -119,8 +128,29 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     options = ["-j", "2"] + (["--simulators", args.simulators] if args.simulators else [])
 
+    # A line that moved keeps its row, and only a line whose text is gone leaves
+    outcomes = {}
+    moves = []
+    for row in chosen:
+        found = holders(row)
+        if int(row["line"]) in found:
+            continue
+        if not found:
+            outcomes[row["id"]] = "line gone"
+        elif len(found) == 1 and args.relocate:
+            moves.append(f"row {row['id']} moves from line {row['line']} to {found[0]} of {row['file']}")
+            row["line"] = str(found[0])
+        else:
+            lines = ", ".join(str(number) for number in found)
+            outcomes[row["id"]] = f"error: its text moved to line {lines}, relocate the row"
+    if args.relocate:
+        write_table(table_path, rows)
+        for text in moves + [f"row {name}: {status}" for name, status in outcomes.items()]:
+            print(text)
+        print(f"{len(moves)} rows relocated in {args.table}")
+        return 0
+
     # Every test first passes on an unchanged copy
-    outcomes = {row["id"]: "line gone" for row in chosen if not line_holds(ROOT, row)[0]}
     live = [row for row in chosen if row["id"] not in outcomes]
     tests = sorted({row["test"] for row in live})
     with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
@@ -172,6 +202,8 @@ def main():
             if status in ("line gone", "no-build"):
                 print(f"row {row['id']} leaves the table: {status}")
                 continue
+            if status == "survived" and row["id"] in waivers:
+                status = f"waived: {waivers[row['id']]}"
             if not status.startswith("error"):
                 row["status"] = status
             kept.append(row)

@@ -4,7 +4,12 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-HEADER = "# Deliberate test bugs: each row is a one-line RTL fault, applied only to a copy of rtl/"
+HEADER = [
+    "# Deliberate test bugs: each row is a one-line RTL fault, applied only to a copy of rtl/",
+    "# A line that moved is the same line: its old text stands exactly once in the file, in the same",
+    "# statement, and the row takes the new line number (run.py --relocate, or by hand where the text",
+    "# stands more than once). A row leaves only when its text is gone or its fault does not build.",
+]
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
 
 
@@ -21,10 +26,11 @@ def read_table(path):
     lines = path.read_text().split("\n")
     if lines and lines[-1] == "":
         lines.pop()
-    if len(lines) < 2 or lines[0] != HEADER or lines[1].split("\t") != COLUMNS:
-        raise ValueError(f"{path.name}: the first two lines must be the header and the column names")
+    start = len(HEADER)
+    if lines[:start] != HEADER or len(lines) <= start or lines[start].split("\t") != COLUMNS:
+        raise ValueError(f"{path.name}: the table must begin with its header and the column names")
     rows = []
-    for number, line in enumerate(lines[2:], 3):
+    for number, line in enumerate(lines[start + 1:], start + 2):
         cells = line.split("\t")
         if len(cells) != len(COLUMNS):
             raise ValueError(f"{path.name}:{number}: expected {len(COLUMNS)} columns")
@@ -39,7 +45,7 @@ def read_table(path):
 
 
 def write_table(path, rows):
-    lines = [HEADER, "\t".join(COLUMNS)]
+    lines = HEADER + ["\t".join(COLUMNS)]
     lines += ["\t".join(str(row[column]) for column in COLUMNS) for row in rows]
     path.parent.mkdir(parents=True, exist_ok=True)
     path.write_text("\n".join(lines) + "\n")
