@@ -16,17 +16,18 @@ Sizes
 -----
 
 All widths follow from three sizes. The formal size is built from the same RTL
-with the macro ``UTM_SMALL`` defined.
+with the macro ``UTM_SMALL`` defined, and the layout size, which is placed and
+routed, with ``UTM_LAYOUT``.
 
-==========================  ==========  ==========
-Parameter                   Full size   Formal size
-==========================  ==========  ==========
-Cells (``NumCells``)        2,048       16
-Queues (``NumQueues``)      64          4
-Classes (``NumClasses``)    8           2
-Longest packet (bytes)      9,216       512
-Shortest packet (bytes)     64          64
-==========================  ==========  ==========
+==========================  ==========  ===========  ===========
+Parameter                   Full size   Formal size  Layout size
+==========================  ==========  ===========  ===========
+Cells (``NumCells``)        2,048       16           128
+Queues (``NumQueues``)      64          4            16
+Classes (``NumClasses``)    8           2            8
+Longest packet (bytes)      9,216       512          2,048
+Shortest packet (bytes)     64          64           64
+==========================  ==========  ===========  ===========
 
 A cell holds 128 bytes, which are eight beats of 16 bytes. A packet of ``L``
 bytes occupies ``cells(L) = (L + 127) >> 7`` cells and ``beats(L) = (L + 15) >> 4``
@@ -485,12 +486,13 @@ Each class ``k`` has eight registers at ``0x100 + 0x20 k``.
 Every class rate resets to 0x100000 (16 bytes per cycle) and every burst to
 16,384 bytes, with the shapers disabled. At the formal size class 1 resets as
 audio with a reserve of 4, a headroom of 4, XOFF 4 and XON 3, and class 0 with
-a reserve of 1.
+a reserve of 1. At the layout size class 7 resets with a reserve of 32, a
+headroom of 20, XOFF 32 and XON 28, and every other class with a reserve of 2.
 
 Each queue ``q`` has a configuration register at ``0x200 + 4 q``: bits 2:0 are its
 class in the map (ingress side) and bits 31:16 its DRR quantum in bytes (egress
 side). At reset queue ``q`` is mapped to class ``q >> 3`` (``q >> 1`` at the formal
-size) with a quantum of 2,048.
+and layout sizes) with a quantum of 2,048.
 
 Each queue ``q`` has six counter words at ``0x400 + 0x20 q``.
 

@@ -12,6 +12,16 @@ package utm_pkg;
   localparam int unsigned ResetAudioXoff = 4;
   localparam int unsigned ResetAudioXon = 3;
   localparam int unsigned ResetDataReserve = 1;
+`elsif UTM_LAYOUT
+  localparam int unsigned NumCells = 128;
+  localparam int unsigned NumQueues = 16;
+  localparam int unsigned NumClasses = 8;
+  localparam int unsigned MaxLenBytes = 2048;
+  localparam int unsigned ResetAudioReserve = 32;
+  localparam int unsigned ResetAudioHeadroom = 20;
+  localparam int unsigned ResetAudioXoff = 32;
+  localparam int unsigned ResetAudioXon = 28;
+  localparam int unsigned ResetDataReserve = 2;
 `else
   localparam int unsigned NumCells = 2048;
   localparam int unsigned NumQueues = 64;
