@@ -34,6 +34,7 @@ module utm_admit
     Respond,
     Run,
     Drain,
+    Guard,
     Walk,
     Settle
   } state_e;
@@ -477,7 +478,8 @@ module utm_admit
       Decide: state_next = decide_run ? Run : Respond;
       Respond: state_next = Idle;
       Run: state_next = po.done ? Idle : Run;
-      Drain: state_next = rebase ? Walk : Drain;
+      Drain: state_next = rebase ? Guard : Drain;
+      Guard: state_next = Walk;
       Walk: state_next = (walk_queue == queue_t'(NumQueues - 1)) ? Settle : Walk;
       Settle: state_next = Idle;
       default: state_next = Idle;
@@ -575,6 +577,19 @@ module utm_admit
     end
   end
 
+  // Walk guard, from the cycle before the first step to the last
+  logic walk_guard;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_guard <= 1'b0;
+    end else begin
+      walk_guard <= state_next == Guard || state_next == Walk;
+    end
+  end
+
+  assign cls.walk_guard = walk_guard;
+  assign cls.walk_queue = walk_queue;
   assign cls.queue_class = queue_class;
   assign cls.occupancy = occupancy;
   assign cls.in_flight = in_flight;
@@ -582,6 +597,7 @@ module utm_admit
 
   // Pushout
   assign po.victim_classes = arrival_lower;
+  assign po.decide = state == Decide && arrival_pushout;
   assign po.start = start_q;
   assign po.deficit = deficit_q;
 

@@ -20,12 +20,17 @@ interface utm_class_if;
   class_t slack_class;
   logic signed [CountWidth:0] slack_cells;
 
+  // While walk_guard is high, no pop of walk_queue or of the queue after it
+  // (modulo NumQueues) is granted. Both are registered.
+  logic walk_guard;
+  queue_t walk_queue;
+
   modport admit(
       output queue_class, occupancy, in_flight, total, link_hold, slack_active, slack_class,
-                slack_cells
+                slack_cells, walk_guard, walk_queue
   );
   modport user(
       input queue_class, occupancy, in_flight, total, link_hold, slack_active, slack_class,
-               slack_cells
+               slack_cells, walk_guard, walk_queue
   );
 endinterface

@@ -8,7 +8,12 @@ interface utm_po_if;
   // O - R per class, live
   logic signed [CountWidth:0] excess[NumClasses];
 
-  // Start of a run, with the shared space s - F still missing (always positive)
+  // Decision cycle of a pushout-class arrival, in which pushout may offer its
+  // candidate's unlink before the decision is known
+  logic decide;
+
+  // Start of a run, in the cycle after its decide, with the shared space s - F
+  // still missing (always positive)
   logic start;
   count_t deficit;
 
@@ -21,11 +26,11 @@ interface utm_po_if;
   logic done;
 
   modport admit(
-      output victim_classes, excess, start, deficit,
+      output victim_classes, excess, decide, start, deficit,
       input credit_valid, credit_class, credit_cells, done
   );
   modport pushout(
-      input victim_classes, excess, start, deficit,
+      input victim_classes, excess, decide, start, deficit,
       output credit_valid, credit_class, credit_cells, done
   );
 endinterface

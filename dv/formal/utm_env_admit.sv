@@ -66,9 +66,12 @@ module utm_env_admit
   assign cls.slack_active = slack_active;
   assign cls.slack_class = slack_class;
   assign cls.slack_cells = slack_cells;
+  assign cls.walk_guard = 1'b0;
+  assign cls.walk_queue = '0;
 
   // No runs, no events
   assign po.victim_classes = '0;
+  assign po.decide = 1'b0;
   assign po.start = 1'b0;
   assign po.deficit = '0;
   assign cfg.ing_applied = 1'b0;
