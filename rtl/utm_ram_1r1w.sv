@@ -47,7 +47,7 @@ module utm_ram_1r1w #(
 
     logic [PadWidth-1:0] wr_data_pad;
     logic [PadWidth-1:0] wr_mask_pad;
-    logic [PadWidth-1:0] tile_data[Rows];
+    logic [PadWidth-1:0] tile_data[2**RowWidth];
     logic [RowWidth-1:0] wr_row;
     logic [RowWidth-1:0] rd_row;
     logic [RowWidth-1:0] rd_row_q;
@@ -88,6 +88,12 @@ module utm_ram_1r1w #(
             .rdata_out(tile_data[row][col*TileWidth+:TileWidth])
         );
       end
+    end
+
+    // Rows are padded with zeros to a power of two, so every value of the row
+    // index selects a driven row (a single row still has a one-bit index).
+    for (genvar row = Rows; row < 2 ** RowWidth; row++) begin : g_no_row
+      assign tile_data[row] = '0;
     end
 
     assign rd_data = tile_data[rd_row_q][Width-1:0];
