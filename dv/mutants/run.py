@@ -87,8 +87,9 @@ def main():
     parser.add_argument("--table", default=str(TABLE.relative_to(ROOT)))
     parser.add_argument("--waivers", default="dv/mutants/waivers.list")
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("-j", "--jobs", type=int, default=8, help="runs at once, two a mutant")
-    parser.add_argument("--simulators", help="passed to the test runner")
+    parser.add_argument("-j", "--jobs", type=int, default=8, help="mutants run at once")
+    # One simulator is enough to kill, and a Verilator build of each copy takes minutes
+    parser.add_argument("--simulators", default="poppy", help="passed to the test runner")
     parser.add_argument("--update", action="store_true",
                         help="write the outcomes into the table, and drop rows that no longer build "
                              "or whose line is gone")
@@ -126,7 +127,7 @@ def main():
         return 1
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    options = ["-j", "2"] + (["--simulators", args.simulators] if args.simulators else [])
+    options = ["-j", "1", "--simulators", args.simulators]
 
     # A line that moved keeps its row, and only a line whose text is gone leaves
     outcomes = {}
@@ -153,7 +154,7 @@ def main():
     # Every test first passes on an unchanged copy
     live = [row for row in chosen if row["id"] not in outcomes]
     tests = sorted({row["test"] for row in live})
-    with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+    with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         clean = dict(zip(tests, pool.map(lambda test: baseline(test, build, options), tests)))
         runnable = [row for row in live if clean[row["test"]] == "passed"]
         outcomes.update(zip((row["id"] for row in runnable),
