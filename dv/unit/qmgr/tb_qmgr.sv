@@ -1475,6 +1475,53 @@ module tb;
     count_cells("after reset");
   endtask
 
+  // Evictions back to a tail whose next field is still queued for writing
+
+  // Each link behind a tail queues a write of the old tail's next field. We
+  // evict the new packet and then the old tail while that write is still
+  // queued, behind 0 to 3 links into other queues and after 0 to 3 idle
+  // cycles, so the old tail is read in every position of the write queue.
+  task automatic test_evict_behind_link();
+    int q = 1 % NumQueues;
+    int others[3];
+    for (int i = 0; i < 3; i++) others[i] = (q + 1 + i) % NumQueues;
+
+    for (int ahead = 0; ahead < 4; ahead++) begin
+      for (int gap = 0; gap < 4; gap++) begin
+        cell_t tail_first;
+        cell_t new_first;
+        cell_t new_last;
+        cell_t other_first[3];
+        cell_t other_last [3];
+
+        add_packet(q, len_t'(200));
+        add_packet(q, len_t'(130));
+        for (int i = 0; i < ahead; i++) begin
+          add_packet(others[i], len_t'(64));
+          make_packet(len_t'(64), other_first[i], other_last[i]);
+        end
+        make_packet(len_t'(64), new_first, new_last);
+        step(8);
+        tail_first = queues.tail(q).first;
+
+        for (int i = 0; i < ahead; i++) begin
+          link_now(others[i], other_first[i], other_last[i], len_t'(64));
+        end
+        link_now(q, new_first, new_last, len_t'(64));
+        unlink_now(q, new_first);
+        step(gap);
+        unlink_now(q, tail_first);
+        step(6);
+
+        agents_on = 1;
+        set_rates(0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 0, 0);
+        quiesce("evict behind link");
+        agents_on = 0;
+        empty_queues();
+      end
+    end
+  endtask
+
   // Runs
 
   initial begin
@@ -1489,9 +1536,19 @@ module tb;
     set_rates(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
     apply_reset(4);
 
+    // Eviction cases alone, for a short run
+    if ($test$plusargs("evictions")) begin
+      test_evict_behind_link();
+      count_cells("evictions");
+      if (errors == 0) $display("TEST PASSED after %0d cycles", cycle_count);
+      else $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    end
+
     test_link_pop_adjacent();
     test_unlink_races();
     test_forwarding();
+    test_evict_behind_link();
     count_cells("directed");
     test_free_refill();
 
