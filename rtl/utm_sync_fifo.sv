@@ -20,10 +20,11 @@ module utm_sync_fifo #(
     output logic [LevelWidth-1:0] count
 );
 
-  // One RAM entry short of Depth, because the output stage holds at least one
-  // entry whenever the RAM holds any. The RAM then never fills, so a write
-  // never meets a read of the same address.
-  localparam int unsigned RamDepth = Depth - 1;
+  // The RAM holds at most Depth - 1 entries, because the output stage holds at
+  // least one whenever the RAM holds any, so a write never meets a read of the
+  // same address. We round its depth up to a power of two so that no address
+  // value passes the end of the array (16 entries for the 16-beat FIFO).
+  localparam int unsigned RamDepth = 1 << $clog2(Depth - 1);
   localparam int unsigned RamAddrWidth = (RamDepth > 1) ? $clog2(RamDepth) : 1;
   localparam int unsigned RamLevelWidth = $clog2(RamDepth + 1);
 
