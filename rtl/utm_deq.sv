@@ -28,7 +28,7 @@ module utm_deq
 
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutLevelWidth = $clog2(OutDepth + 1);
-  localparam int unsigned ReleaseDepth = 3;
+  localparam int unsigned ReleaseDepth = 2;
   localparam int unsigned UnsentWidth = PktBeatsWidth + 2;
   localparam int unsigned OffsetWidth = $clog2(BeatBytes);
 
@@ -208,6 +208,8 @@ module utm_deq
           cells: cells_of(source.length)
       };
 
+  // Two entries are enough, because every entry is a packet handed over and not
+  // yet released, and we never ask for a third while two are unreleased.
   utm_deq_fifo #(
       .Width($bits(release_t)),
       .Depth(ReleaseDepth)
