@@ -127,26 +127,30 @@ module utm_bufmgr
     end
   end
 
-  // Round-robin splice pick
+  // Round-robin splice pick, from the first waiting source after the last
+  // grant. We compare source numbers instead of indexing by them, because with
+  // three sources one value of the two-bit number has no entry.
   always_comb begin
-    logic [SourceWidth:0] index;
     grant_valid = 1'b0;
     grant = '0;
-    for (int offset = 1; offset <= NumSources; offset++) begin
-      index = {1'b0, last_grant} + (SourceWidth + 1)'(offset);
-      if (index >= (SourceWidth + 1)'(NumSources)) begin
-        index = index - (SourceWidth + 1)'(NumSources);
-      end
-      if (!grant_valid && (splice_count[index[SourceWidth-1:0]] != '0)) begin
+    splice_span = '0;
+    for (int s = NumSources - 1; s >= 0; s--) begin
+      if (splice_count[s] != '0) begin
         grant_valid = 1'b1;
-        grant = index[SourceWidth-1:0];
+        grant = SourceWidth'(s);
+        splice_span = splice_entry[s][splice_rd_ptr[s]];
+      end
+    end
+    for (int s = NumSources - 1; s >= 0; s--) begin
+      if ((splice_count[s] != '0) && (SourceWidth'(s) > last_grant)) begin
+        grant = SourceWidth'(s);
+        splice_span = splice_entry[s][splice_rd_ptr[s]];
       end
     end
   end
 
   // Chain writes own the write port, so a splice waits for a cycle without one.
-  assign splice_go   = grant_valid && !cells.chain_valid;
-  assign splice_span = splice_entry[grant][splice_rd_ptr[grant]];
+  assign splice_go = grant_valid && !cells.chain_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

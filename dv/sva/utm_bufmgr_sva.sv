@@ -7,7 +7,8 @@ module utm_bufmgr_sva
     parameter int unsigned PrefetchCountWidth = 3,
     parameter int unsigned SpliceDepth = 2,
     parameter int unsigned SpliceCountWidth = 2,
-    parameter int unsigned NumSources = 3
+    parameter int unsigned NumSources = 3,
+    localparam int unsigned SourceWidth = $clog2(NumSources)
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -21,6 +22,9 @@ module utm_bufmgr_sva
     input logic   [NumSources*CellWidth-1:0] source_first,
     input logic   [NumSources*CellWidth-1:0] source_last,
     input logic   [    SpliceCountWidth-1:0] splice_count   [   NumSources],
+    input logic                              grant_valid,
+    input logic   [         SourceWidth-1:0] grant,
+    input logic   [         SourceWidth-1:0] last_grant,
     input cell_t                             prefetch_cell  [PrefetchDepth],
     input logic   [    PrefetchPtrWidth-1:0] prefetch_rd_ptr,
     input logic   [  PrefetchCountWidth-1:0] prefetch_count,
@@ -69,6 +73,11 @@ module utm_bufmgr_sva
         splice_count[s] <= SpliceCountWidth'(SpliceDepth))
     else $error("splice queue %0d overflow", s);
   end
+
+  // The splice pick names a source, never the unused value of its number
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (last_grant < SourceWidth'(NumSources)) && (!grant_valid || (grant < SourceWidth'(NumSources))))
+  else $error("splice pick %0d or last grant %0d past the last source", grant, last_grant);
 
   // Prefetch FIFO bounds
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -141,6 +150,9 @@ bind utm_bufmgr utm_bufmgr_sva #(
     .source_first   ({pushout_splice.first, release_splice.first, discard_splice.first}),
     .source_last    ({pushout_splice.last, release_splice.last, discard_splice.last}),
     .splice_count   (splice_count),
+    .grant_valid    (grant_valid),
+    .grant          (grant),
+    .last_grant     (last_grant),
     .prefetch_cell  (prefetch_cell),
     .prefetch_rd_ptr(prefetch_rd_ptr),
     .prefetch_count (prefetch_count),
