@@ -4,7 +4,9 @@
 import argparse
 import concurrent.futures as cf
 import json
+import os
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -12,6 +14,7 @@ from table import ROOT, TABLE, read_list, read_table, write_table
 
 RUNNER = ROOT / "tools" / "run_tests.py"
 MOST_WAIVED = 2
+PROOF_LIMIT = 1800
 
 
 def run_test(test, rtl, folder, options):
@@ -36,6 +39,36 @@ def run_test(test, rtl, folder, options):
         if kind in kinds:
             return status
     return "passed"
+
+
+def prove(config, folder):
+    """Runs an equivalence proof of the copy in folder/rtl against rtl/; returns equivalent,
+    survived or an error."""
+    if not (ROOT / config).is_file():
+        return f"error: no proof {config}"
+    shutil.copytree(ROOT / "rtl", folder / "gold")
+    log_path = folder / "eqy.log"
+    where = log_path.relative_to(ROOT)
+    command = ["eqy", "-f", "-j", "2", "-d", "eqy", str(ROOT / config)]
+    try:
+        with open(log_path, "w") as log:
+            process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, start_new_session=True,
+                                       env=dict(os.environ, TMPDIR="/tmp"))
+            try:
+                process.wait(timeout=PROOF_LIMIT)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return f"error: proof hit the wall-clock limit of {PROOF_LIMIT} s, see {where}"
+    except OSError as error:
+        return f"error: cannot run eqy: {error}"
+    text = log_path.read_text(errors="replace")
+    if process.returncode == 0 and "DONE (PASS" in text:
+        return "equivalent"
+    if "DONE (FAIL" in text:
+        return "survived"
+    return f"error: proof did not finish, see {where}"
 
 
 def line_holds(root, row):
@@ -68,6 +101,8 @@ def mutant(row, build, options):
     folder = build / row["id"]
     if not prepare(folder, row):
         return "line gone"
+    if row["test"].endswith(".eqy"):
+        return prove(row["test"], folder)
     status = run_test(row["test"], folder / "rtl", folder, options)
     return "survived" if status == "passed" else status
 
@@ -153,10 +188,10 @@ def main():
 
     # Every test first passes on an unchanged copy
     live = [row for row in chosen if row["id"] not in outcomes]
-    tests = sorted({row["test"] for row in live})
+    tests = sorted({row["test"] for row in live if not row["test"].endswith(".eqy")})
     with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         clean = dict(zip(tests, pool.map(lambda test: baseline(test, build, options), tests)))
-        runnable = [row for row in live if clean[row["test"]] == "passed"]
+        runnable = [row for row in live if clean.get(row["test"], "passed") == "passed"]
         outcomes.update(zip((row["id"] for row in runnable),
                             pool.map(lambda row: mutant(row, build, options), runnable)))
     for row in live:
@@ -178,7 +213,7 @@ def main():
         elif status in ("line gone", "no-build"):
             if not args.update:
                 problems.append(f"{row['id']}: {status}, the row leaves the table (--update)")
-        elif status != "killed" and status != "survived, waived":
+        elif status not in ("killed", "equivalent", "survived, waived"):
             problems.append(f"{row['id']}: {status}")
     if len(waivers) > MOST_WAIVED:
         problems.append(f"{len(waivers)} survivors are waived, at most {MOST_WAIVED} may be")

@@ -9,6 +9,8 @@ HEADER = [
     "# A line that moved is the same line: its old text stands exactly once in the file, in the same",
     "# statement, and the row takes the new line number (run.py --relocate, or by hand where the text",
     "# stands more than once). A row leaves only when its text is gone or its fault does not build.",
+    "# A survivor that no behaviour can show names, in place of a test, its proof of equivalence under",
+    "# dv/mutants/equivalence, which run.py runs with eqy against the unchanged rtl/.",
 ]
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
 

@@ -1,0 +1,34 @@
+# Row 2: ready_class resets to all ones instead of zero. ready_valid resets low,
+# so no pop can be chosen in the first cycle after reset, and that cycle loads
+# ready_class again. We leave the nets that can differ unmatched, so the proof
+# follows them to the registers of the chosen pop. Run by run.py in the row's
+# folder, where gold/ holds rtl/ and rtl/ the faulty copy.
+
+[gold]
+read_slang --best-effort-hierarchy --allow-toplevel-iface-ports -F gold/utm_top.f --top utm_sched
+hierarchy -top utm_sched
+blackbox utm_sched_bucket* utm_sched_queues* utm_sched_rr*
+flatten
+prep -top utm_sched
+
+[gate]
+read_slang --best-effort-hierarchy --allow-toplevel-iface-ports -F rtl/utm_top.f --top utm_sched
+hierarchy -top utm_sched
+blackbox utm_sched_bucket* utm_sched_queues* utm_sched_rr*
+flatten
+prep -top utm_sched
+
+[match utm_sched]
+gold-nomatch ready_class
+gate-nomatch ready_class
+gold-nomatch ready_valid
+gate-nomatch ready_valid
+gold-nomatch go
+gate-nomatch go
+
+[collect *]
+join *
+
+[strategy sby]
+use sby
+engine abc pdr
