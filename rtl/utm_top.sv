@@ -140,6 +140,12 @@ module utm_top
       .pause_rx(pause_rx)
   );
 
+  // TLAST comes from dequeue's output FIFO, whose entries have no reset, so it
+  // is held low while TVALID is low and is known from the end of reset on
+  logic deq_tlast;
+
+  assign m_axis_tlast = m_axis_tvalid && deq_tlast;
+
   utm_deq u_deq (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -154,7 +160,7 @@ module utm_top
       .m_axis_tready (m_axis_tready),
       .m_axis_tdata  (m_axis_tdata),
       .m_axis_tkeep  (m_axis_tkeep),
-      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tlast  (deq_tlast),
       .m_axis_tuser  (m_axis_tuser)
   );
 
