@@ -16,6 +16,7 @@ set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
 # The reset reaches every control register and has no buffer tree until
-# placement builds one, so before placement we time data pins only. Once the
-# tree is in, reset_path -from [get_ports rst_n] brings the reset back.
+# placement builds one, so before placement we time data pins only. The
+# layout takes this exception back ahead of clock tree synthesis
+# (reset_timing.tcl), and rst_n is timed and repaired from there to sign-off.
 set_false_path -from [get_ports rst_n]
