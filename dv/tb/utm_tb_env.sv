@@ -703,9 +703,9 @@ package utm_env_pkg;
         if (((value >> 16) & 'hFFF) < (value & 'hFFF))
           fail($sformatf("class %0d high-water mark %0d is under its occupancy %0d", k,
                          (value >> 16) & 'hFFF, value & 'hFFF));
-        if (((value >> 16) & 'hFFF) > model.branches[0].peak[k])
+        if (((value >> 16) & 'hFFF) > model.highest_peak(k))
           fail($sformatf("class %0d high-water mark %0d is over the model's peak %0d", k,
-                         (value >> 16) & 'hFFF, model.branches[0].peak[k]));
+                         (value >> 16) & 'hFFF, model.highest_peak(k)));
       end
       read(RegTotalOccupancy, value);
       void'(model.prune("TOTAL", 0, value & 'hFFF));

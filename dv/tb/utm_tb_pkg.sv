@@ -1280,10 +1280,16 @@ package utm_tb_pkg;
       longint bound = max2(p.t_first + DecideMax, last_run_end);
       low = p.t_first;
 
+      if (p.finished && p.error == LenOk) bound = min2(bound, max2(p.t_last + LinkMax, last_run_end));
+
+      // An arrival held by a COMMIT written before its decision waits for the walk
+      for (int v = 1; v < ingress.size(); v++)
+        if (ingress_from[v] <= bound && ingress_until[v] > bound)
+          bound = (ingress_until[v] == Never) ? Never : ingress_until[v] + 4;
+
       // Later beats cannot enter the beat FIFO before this packet's first beat left it
       if (in_beats > p.first_beat + 17) bound = min2(bound, in_beat_time[(p.first_beat+17)%4096] + 4);
       if (p.seen) bound = min2(bound, p.t_present - 1);
-      if (p.finished && p.error == LenOk) bound = min2(bound, max2(p.t_last + LinkMax, last_run_end));
       if (bound < low) bound = low;
       high = bound;
       if (flush_until >= 0) begin
@@ -1363,6 +1369,7 @@ package utm_tb_pkg;
           st.charged[id] = to;
         end
       end
+      st.note_peak();
       st.version = version;
     endfunction
 
@@ -1445,7 +1452,13 @@ package utm_tb_pkg;
         int invalid = 0;
         foreach (versions[i]) begin
           if (versions[i] < st.version) continue;
-          evaluate(st, p, prior, in_run, ingress[versions[i]], versions[i], outcomes, invalid);
+
+          // A decision under a newer map sees the cells that its walk moved
+          if (versions[i] > st.version) begin
+            utm_state moved = st.copy();
+            switch_version(moved, versions[i]);
+            evaluate(moved, p, prior, in_run, ingress[versions[i]], versions[i], outcomes, invalid);
+          end else evaluate(st, p, prior, in_run, ingress[versions[i]], versions[i], outcomes, invalid);
         end
         if (outcomes.size() == 0) begin
           st.reason = $sformatf("no outcome of the decision on %s fits what has left", p.describe());
@@ -1540,6 +1553,13 @@ package utm_tb_pkg;
       p.decided = 1;
     endfunction
 
+    // Open branches may have moved cells at the walk in another order
+    function int highest_peak(int k);
+      int peak = 0;
+      foreach (branches[b]) if (branches[b].peak[k] > peak) peak = branches[b].peak[k];
+      return peak;
+    endfunction
+
     function void report_divergence(string reason);
       if (!lost) fail({"model and design diverge: ", reason});
       lost = 1;
@@ -1592,6 +1612,7 @@ package utm_tb_pkg;
             st.inflight[p.out_class] += p.cells();
           end
           st.charged[p.id] = p.out_class;
+          st.note_peak();
           hit("class_moved_at_egress");
         end
         alive.push_back(st);
