@@ -64,3 +64,34 @@ synth:
 
 clean:
 	rm -rf $(BUILD)
+
+# Layout at the layout size, equivalence of its routed netlist, gate-level runs
+LAYOUT_DEFINES := +define+UTM_LAYOUT
+PNR_BUILD := $(BUILD)/pnr
+PNR_CONFIG := syn/config.mk
+
+# Lint of the layout size by hand: lint-verilator-layout lint-slang-layout
+DEFINES_layout := $(LAYOUT_DEFINES)
+
+include tools/pnr.mk
+
+.PHONY: pnr equiv gate
+
+$(PNR_NETLIST): $(wildcard rtl/*.sv rtl/*.f rtl/macro/*.sv) $(SDC)
+	$(PNR_SYNTH)
+
+$(PNR_ROUTED): $(PNR_NETLIST) $(wildcard syn/*)
+	$(PNR_FLOW)
+
+pnr: $(PNR_ROUTED)
+	$(PNR_SUMMARY)
+
+equiv:
+	$(EQUIV)
+
+$(GATE_NETLIST): $(wildcard rtl/*.sv rtl/*.f rtl/macro/*.sv) $(SDC)
+	$(GATE_SYNTH)
+
+gate: $(GATE_NETLIST)
+	$(call GATE_RUN,top_smoke,dv/gate/smoke.f,tb_top,+UTM_TEST=smoke)
+	$(call GATE_RUN,reset_x,dv/gate/reset_x.f,tb_reset_x,)
