@@ -1,0 +1,10 @@
+// Top-level testbench around a netlist of utm_top, paths relative to this list (read with -F).
+// The netlist and the cell models come on the command line. The RTL units and the bound
+// checkers stay out, because the checkers bind into RTL module names.
+../../rtl/utm_pkg.sv
+../../rtl/macro/fakeregfile_128x64.sv
+../tb/utm_tb_if.sv
+../tb/utm_tb_pkg.sv
+../tb/utm_tb_env.sv
+../tb/utm_tb_tests.sv
+../tb/tb_top.sv
