@@ -188,6 +188,7 @@ module utm_pushout
   assign offer_length = requested ? victim_length : qstate.tail_length[candidate_queue];
 
   assign unlink.valid = issuing && offer;
+  assign unlink.confirm = 1'b1;
   assign unlink.queue = offer_queue;
   assign unlink.victim = requested ? victim_cell : qstate.tail[candidate_queue];
 

@@ -2,13 +2,14 @@
 //
 // We keep the ends, end lengths and counts of every queue in flops, and each
 // packet's neighbours and last cell in the descriptor RAM at its first cell.
-// One operation starts per cycle. A link updates the registers at once and
-// queues two descriptor writes, while a pop or an unlink-tail reads its
-// descriptor and updates the registers a cycle later, holding off other
-// operations on that queue meanwhile. Pending writes are forwarded to the
-// reads, so every operation sees the lists as the previous one left them. A
-// pop is checked against the pushout slack in its descriptor cycle, the cycle
-// before its strobe, which is when admission expects it.
+// One operation starts per cycle, an unlink-tail ahead of the round robin of
+// pops and links. A link updates the registers at once and queues two
+// descriptor writes, while a pop or an unlink-tail reads its descriptor and
+// updates the registers a cycle later, holding off other operations on that
+// queue meanwhile. Pending writes are forwarded to the reads, so every
+// operation sees the lists as the previous one left them. A pop is checked
+// against the pushout slack and an unlink against its confirm in that second
+// cycle, the cycle before the strobe.
 module utm_qmgr
   import utm_pkg::*;
 (
@@ -41,19 +42,13 @@ module utm_qmgr
       last: '0
   };
 
-  typedef enum logic [1:0] {
-    OpLink,
-    OpPop,
-    OpUnlink
-  } op_e;
-
   // Queue registers
-  cell_t                      head               [NumQueues];
-  len_t                       head_length        [NumQueues];
-  cell_t                      tail               [NumQueues];
-  len_t                       tail_length        [NumQueues];
-  count_t                     pkt_count          [NumQueues];
-  count_t                     cell_count         [NumQueues];
+  cell_t                      head                    [NumQueues];
+  len_t                       head_length             [NumQueues];
+  cell_t                      tail                    [NumQueues];
+  len_t                       tail_length             [NumQueues];
+  count_t                     pkt_count               [NumQueues];
+  count_t                     cell_count              [NumQueues];
 
   // Arbitration
   logic                       busy;
@@ -62,6 +57,7 @@ module utm_qmgr
   class_t                     link_class;
   logic                       link_blocked;
   logic                       link_eligible;
+  logic                       pop_guarded;
   logic                       pop_eligible;
   logic                       unlink_eligible;
   logic                       link_go;
@@ -69,7 +65,7 @@ module utm_qmgr
   logic                       unlink_go;
   logic                       read_pick_pop;
   logic                       read_candidate;
-  op_e                        last_op;
+  logic                       pop_turn;
 
   // Link
   queue_t                     link_queue;
@@ -82,17 +78,26 @@ module utm_qmgr
   logic                       pop_limited;
   logic                       pop_fits;
 
-  // Unlink checks
+  // Unlink checks, without and with the pop now in its descriptor cycle
   queue_t                     unlink_queue;
+  logic                       unlink_after_pop;
+  logic                       unlink_tail_match;
   logic                       unlink_accept;
+  logic                       unlink_accept_after_pop;
 
   // Descriptor read in flight
   logic                       stage_valid;
   logic                       stage_unlink;
+  logic                       stage_after_pop;
   logic                       stage_allowed;
+  logic                       stage_allowed_alone;
+  logic                       stage_allowed_after_pop;
   logic                       stage_accepted;
   class_t                     stage_class;
   logic                       stage_single;
+  logic                       stage_single_alone;
+  logic                       stage_single_after_pop;
+  logic                       stage_popped;
   queue_t                     stage_queue;
   cell_t                      stage_first;
   len_t                       stage_length;
@@ -108,56 +113,52 @@ module utm_qmgr
   cell_t                      read_addr;
   desc_t                      ram_rd_data;
   logic       [          1:0] write_valid;
-  cell_t                      write_addr         [        2];
-  logic       [DescWidth-1:0] write_data         [        2];
-  logic       [DescWidth-1:0] write_mask         [        2];
+  cell_t                      write_addr              [        2];
+  logic       [DescWidth-1:0] write_data              [        2];
+  logic       [DescWidth-1:0] write_mask              [        2];
   logic                       write_room;
-  cell_t                      candidate_addr     [        2];
-  logic       [DescWidth-1:0] forward_data       [        2];
-  logic       [DescWidth-1:0] forward_mask       [        2];
+  cell_t                      candidate_addr          [        2];
+  logic       [DescWidth-1:0] forward_data            [        2];
+  logic       [DescWidth-1:0] forward_mask            [        2];
   logic                       ram_wr_en;
   cell_t                      ram_wr_addr;
   logic       [DescWidth-1:0] ram_wr_data;
   logic       [DescWidth-1:0] ram_wr_mask;
 
-  // Queue held by a descriptor read, whatever its slack check gives
-  assign busy = stage_valid && stage_allowed;
+  // Queue held by a descriptor read, whatever its slack check gives. An
+  // unconfirmed unlink holds nothing, as it will have no effect.
+  assign busy = stage_valid && stage_allowed && (!stage_unlink || unlink.confirm);
   assign busy_queue = stage_queue;
 
   assign link_queue = qlink.queue;
   assign pop_queue = pop.queue;
   assign unlink_queue = unlink.queue;
 
+  // While the map walk moves a queue, the cycle before it and its own cycle take no pop of it
+  assign pop_guarded = cls.walk_guard &&
+      (pop_queue == cls.walk_queue || pop_queue == cls.walk_queue + 1'b1);
+
   // The hold arrives late from admission, so it only gates the link at the end.
+  // An unlink waits only for another unlink of its queue, and never for a pop.
   assign link_ready = qlink.valid && write_room && !(busy && (busy_queue == link_queue));
   assign link_class = cls.queue_class[link_queue];
   assign link_blocked = cls.link_hold[link_class];
   assign link_eligible = link_ready && !link_blocked;
-  assign pop_eligible = pop.valid && !(busy && (busy_queue == pop_queue));
-  assign unlink_eligible = unlink.valid && !(busy && (busy_queue == unlink_queue));
+  assign pop_eligible = pop.valid && !(busy && (busy_queue == pop_queue)) && !pop_guarded;
+  assign unlink_eligible = unlink.valid && !(busy && stage_unlink && (busy_queue == unlink_queue));
 
-  // Round-robin pick of one operation
+  // Unlink first, then pop and link in turn
   always_comb begin
     link_go   = 1'b0;
     pop_go    = 1'b0;
     unlink_go = 1'b0;
-    unique case (last_op)
-      OpLink: begin
-        if (pop_eligible) pop_go = 1'b1;
-        else if (unlink_eligible) unlink_go = 1'b1;
-        else if (link_eligible) link_go = 1'b1;
-      end
-      OpPop: begin
-        if (unlink_eligible) unlink_go = 1'b1;
-        else if (link_eligible) link_go = 1'b1;
-        else if (pop_eligible) pop_go = 1'b1;
-      end
-      default: begin
-        if (link_eligible) link_go = 1'b1;
-        else if (pop_eligible) pop_go = 1'b1;
-        else if (unlink_eligible) unlink_go = 1'b1;
-      end
-    endcase
+    if (unlink_eligible) begin
+      unlink_go = 1'b1;
+    end else if (pop_eligible && (pop_turn || !link_eligible)) begin
+      pop_go = 1'b1;
+    end else if (link_eligible) begin
+      link_go = 1'b1;
+    end
     if (!rst_n) begin
       link_go   = 1'b0;
       pop_go    = 1'b0;
@@ -171,13 +172,11 @@ module utm_qmgr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_op <= OpUnlink;
+      pop_turn <= 1'b0;
     end else if (link_go) begin
-      last_op <= OpLink;
+      pop_turn <= 1'b1;
     end else if (pop_go) begin
-      last_op <= OpPop;
-    end else if (unlink_go) begin
-      last_op <= OpUnlink;
+      pop_turn <= 1'b0;
     end
   end
 
@@ -214,15 +213,19 @@ module utm_qmgr
 
   assign pop_cells = cells_of(head_length[pop_queue]);
 
-  // Unlink check
-  assign unlink_accept = (pkt_count[unlink_queue] != '0) && (tail[unlink_queue] == unlink.victim);
+  // Unlink check. A pop in its descriptor cycle on the same queue moves only
+  // the head, unless it takes the last packet, so we keep both outcomes and
+  // pick one with the pop's result in the next cycle.
+  assign unlink_after_pop = stage_valid && !stage_unlink && (stage_queue == unlink_queue);
+  assign unlink_tail_match = tail[unlink_queue] == unlink.victim;
+  assign unlink_accept = (pkt_count[unlink_queue] != '0) && unlink_tail_match;
+  assign unlink_accept_after_pop = (pkt_count[unlink_queue] > count_t'(1)) && unlink_tail_match;
 
   // The read is issued before any check, and a refused operation ignores its data
   assign read_valid = pop_go || unlink_go;
 
-  // Read address and forwarding go ahead of the grant. Whenever a read is
-  // granted, pop and unlink rank as in the round robin, whatever the link does.
-  assign read_pick_pop = pop_eligible && !(unlink_eligible && (last_op == OpPop));
+  // Read address and forwarding go ahead of the grant
+  assign read_pick_pop = !unlink_eligible;
   assign read_candidate = pop_eligible || unlink_eligible;
   assign candidate_addr[0] = tail[unlink_queue];
   assign candidate_addr[1] = head[pop_queue];
@@ -230,11 +233,9 @@ module utm_qmgr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid   <= 1'b0;
-      stage_allowed <= 1'b0;
+      stage_valid <= 1'b0;
     end else begin
-      stage_valid   <= pop_go || unlink_go;
-      stage_allowed <= (pop_go && (pkt_count[pop_queue] != '0)) || (unlink_go && unlink_accept);
+      stage_valid <= pop_go || unlink_go;
     end
   end
 
@@ -242,24 +243,33 @@ module utm_qmgr
     // Loaded for any candidate, and used only while stage_valid
     if (read_candidate) begin
       stage_unlink <= !read_pick_pop;
+      stage_after_pop <= !read_pick_pop && unlink_after_pop;
       stage_queue <= read_pick_pop ? pop_queue : unlink_queue;
       stage_first <= read_addr;
       stage_length <= read_pick_pop ? head_length[pop_queue] : tail_length[unlink_queue];
       stage_cells <= read_pick_pop ? pop_cells : cells_of(tail_length[unlink_queue]);
-      stage_single       <= read_pick_pop ? (pkt_count[pop_queue] == count_t'(1)) :
-                                            (pkt_count[unlink_queue] == count_t'(1));
+      stage_allowed_alone <= read_pick_pop ? (pkt_count[pop_queue] != '0) : unlink_accept;
+      stage_allowed_after_pop <= unlink_accept_after_pop;
+      stage_single_alone      <= read_pick_pop ? (pkt_count[pop_queue] == count_t'(1)) :
+                                                 (pkt_count[unlink_queue] == count_t'(1));
+      stage_single_after_pop <= pkt_count[unlink_queue] == count_t'(2);
       stage_class <= cls.queue_class[pop_queue];
       stage_forward_data <= forward_data[read_pick_pop];
       stage_forward_mask <= forward_mask[read_pick_pop];
     end
   end
 
+  // The pop that was in its descriptor cycle when the unlink was taken, as strobed now
+  assign stage_popped = stage_after_pop && qstate.pop_done;
+  assign stage_allowed = stage_popped ? stage_allowed_after_pop : stage_allowed_alone;
+  assign stage_single = stage_popped ? stage_single_after_pop : stage_single_alone;
+
   // Pop slack check, against the slack left after the pop strobed in this cycle
   assign pop_limited = !stage_unlink && cls.slack_active && (stage_class < cls.slack_class);
   assign pop_fits = !pop_limited || ($signed(
       {{(CountWidth + 1 - PktCellsWidth) {1'b0}}, stage_cells}
   ) <= cls.slack_cells);
-  assign stage_accepted = stage_allowed && pop_fits;
+  assign stage_accepted = stage_allowed && (stage_unlink ? unlink.confirm : pop_fits);
 
   assign read_desc = (ram_rd_data & ~stage_forward_mask) | (stage_forward_data & stage_forward_mask);
   assign stage_pop_done = stage_valid && !stage_unlink && stage_accepted;

@@ -7,7 +7,11 @@ interface utm_unlink_if;
   queue_t queue;
   cell_t  victim;
 
-  // Outcome, a one-cycle strobe after the request is taken
+  // In the cycle after ready, high when the unlink is to take effect. Low only
+  // for a speculative unlink whose run was not started, which is then refused.
+  logic   confirm;
+
+  // Outcome, a one-cycle strobe two cycles after the request is taken
   logic   done;
   logic   accepted;
   cell_t  victim_first;
@@ -15,11 +19,11 @@ interface utm_unlink_if;
   len_t   victim_length;
 
   modport pushout(
-      output valid, queue, victim,
+      output valid, queue, victim, confirm,
       input ready, done, accepted, victim_first, victim_last, victim_length
   );
   modport qmgr(
-      input valid, queue, victim,
+      input valid, queue, victim, confirm,
       output ready, done, accepted, victim_first, victim_last, victim_length
   );
 endinterface

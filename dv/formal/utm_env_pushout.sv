@@ -9,6 +9,7 @@ module utm_env_pushout
     input logic         want,
     input queue_t       queue,
     input cell_t        victim,
+    input logic         confirm,
           utm_po_if     po,
           utm_unlink_if unlink,
           utm_splice_if splice,
@@ -26,6 +27,7 @@ module utm_env_pushout
       !(SpareTop && (cls.queue_class[queue] == class_t'(NumClasses - 1)));
   assign unlink.queue = queue;
   assign unlink.victim = victim;
+  assign unlink.confirm = confirm;
   assign splice.valid = splicing;
   assign splice.first = victim_first;
   assign splice.last = victim_last;

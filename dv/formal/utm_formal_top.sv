@@ -37,6 +37,7 @@ module utm_formal_top
     input logic                         pushout_want,
     input queue_t                       pushout_queue,
     input cell_t                        pushout_victim,
+    input logic                         pushout_confirm,
     input logic                         deq_ask,
     input logic                         deq_finish,
     input logic                         source_start,
@@ -344,15 +345,16 @@ module utm_formal_top
       .SpareTop(1'b0)
 `endif
   ) u_pushout (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .want  (pushout_want),
-      .queue (pushout_queue),
-      .victim(pushout_victim),
-      .po    (po),
-      .unlink(unlink),
-      .splice(pushout_splice),
-      .cls   (cls)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .want   (pushout_want),
+      .queue  (pushout_queue),
+      .victim (pushout_victim),
+      .confirm(pushout_confirm),
+      .po     (po),
+      .unlink (unlink),
+      .splice (pushout_splice),
+      .cls    (cls)
   );
 `else
   utm_admit u_admit (

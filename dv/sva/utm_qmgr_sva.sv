@@ -25,21 +25,29 @@ module utm_qmgr_sva
     input logic                         unlink_done,
     input logic                         unlink_accepted,
     input logic                         pkt_valid,
-    input class_t                       queue_class    [NumQueues],
+    input class_t                       queue_class      [NumQueues],
     input logic   [     NumClasses-1:0] link_hold,
     input logic   [      NumQueues-1:0] nonempty,
-    input cell_t                        head           [NumQueues],
-    input len_t                         head_length    [NumQueues],
-    input cell_t                        tail           [NumQueues],
-    input len_t                         tail_length    [NumQueues],
-    input count_t                       pkt_count      [NumQueues],
-    input count_t                       cell_count     [NumQueues],
+    input cell_t                        head             [NumQueues],
+    input len_t                         head_length      [NumQueues],
+    input cell_t                        tail             [NumQueues],
+    input len_t                         tail_length      [NumQueues],
+    input count_t                       pkt_count        [NumQueues],
+    input count_t                       cell_count       [NumQueues],
     input logic                         link_strobe,
     input logic                         pop_strobe,
     input logic                         unlink_strobe,
     input logic   [                1:0] reading_valid,
     input logic                         released,
-    input logic   [WriteCountWidth-1:0] write_count
+    input logic   [WriteCountWidth-1:0] write_count,
+    input logic                         unlink_confirm,
+    input logic                         walk_guard,
+    input queue_t                       walk_queue,
+    input logic                         stage_valid,
+    input logic                         stage_unlink,
+    input logic                         stage_allowed,
+    input queue_t                       stage_queue,
+    input logic                         stage_unlink_done
 );
 
   logic link_taken;
@@ -147,45 +155,86 @@ module utm_qmgr_sva
       );
   end
 
+  // Unlink priority, confirm and the walk guard
+  logic stage_holds;
+  logic unlink_held;
+  logic pop_guarded;
+
+  assign stage_holds = stage_valid && stage_allowed && (!stage_unlink || unlink_confirm);
+  assign unlink_held = stage_holds && stage_unlink && stage_queue == unlink_queue;
+  assign pop_guarded = walk_guard &&
+      (pop_queue == walk_queue || pop_queue == queue_t'(walk_queue + 1'b1));
+
+  assert property (@(posedge clk) disable iff (!rst_n) unlink_valid && !unlink_held |-> unlink_ready)
+  else $error("unlink of queue %0d held back by another request", unlink_queue);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_valid && !pop_ready |-> unlink_taken || link_taken || pop_guarded ||
+      (stage_holds && stage_queue == pop_queue))
+  else $error("pop of queue %0d held back with no unlink, link, guard or busy queue", pop_queue);
+
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid && stage_unlink |=> unlink_done)
+  else $error("unlink in its descriptor cycle not answered");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && stage_unlink && !unlink_confirm |-> !stage_unlink_done)
+  else $error("unconfirmed unlink took effect");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pop_taken |-> !pop_guarded)
+  else $error("pop of queue %0d taken while the walk guards queue %0d", pop_queue, walk_queue);
+
+  // Links and unlinks never meet the walk
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_guard |-> !link_taken && !stage_unlink_done)
+  else $error("link or unlink during the map walk");
+
 endmodule
 
 bind utm_qmgr utm_qmgr_sva #(
     .WriteDepth     (WriteDepth),
     .WriteCountWidth($clog2(WriteDepth + 1))
 ) u_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .link_valid     (qlink.valid),
-    .link_ready     (qlink.ready),
-    .link_queue     (qlink.queue),
-    .link_first     (qlink.first),
-    .link_last      (qlink.last),
-    .link_length    (qlink.length),
-    .pop_valid      (pop.valid),
-    .pop_ready      (pop.ready),
-    .pop_queue      (pop.queue),
-    .pop_done       (pop.done),
-    .pop_accepted   (pop.accepted),
-    .unlink_valid   (unlink.valid),
-    .unlink_ready   (unlink.ready),
-    .unlink_queue   (unlink.queue),
-    .unlink_victim  (unlink.victim),
-    .unlink_done    (unlink.done),
-    .unlink_accepted(unlink.accepted),
-    .pkt_valid      (pkt.valid),
-    .queue_class    (cls.queue_class),
-    .link_hold      (cls.link_hold),
-    .nonempty       (qstate.nonempty),
-    .head           (head),
-    .head_length    (head_length),
-    .tail           (tail),
-    .tail_length    (tail_length),
-    .pkt_count      (pkt_count),
-    .cell_count     (cell_count),
-    .link_strobe    (qstate.link_done),
-    .pop_strobe     (qstate.pop_done),
-    .unlink_strobe  (qstate.unlink_done),
-    .reading_valid  (qstate.reading_valid),
-    .released       (pkt.released),
-    .write_count    (u_wbuf.count)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .link_valid       (qlink.valid),
+    .link_ready       (qlink.ready),
+    .link_queue       (qlink.queue),
+    .link_first       (qlink.first),
+    .link_last        (qlink.last),
+    .link_length      (qlink.length),
+    .pop_valid        (pop.valid),
+    .pop_ready        (pop.ready),
+    .pop_queue        (pop.queue),
+    .pop_done         (pop.done),
+    .pop_accepted     (pop.accepted),
+    .unlink_valid     (unlink.valid),
+    .unlink_ready     (unlink.ready),
+    .unlink_queue     (unlink.queue),
+    .unlink_victim    (unlink.victim),
+    .unlink_done      (unlink.done),
+    .unlink_accepted  (unlink.accepted),
+    .pkt_valid        (pkt.valid),
+    .queue_class      (cls.queue_class),
+    .link_hold        (cls.link_hold),
+    .nonempty         (qstate.nonempty),
+    .head             (head),
+    .head_length      (head_length),
+    .tail             (tail),
+    .tail_length      (tail_length),
+    .pkt_count        (pkt_count),
+    .cell_count       (cell_count),
+    .link_strobe      (qstate.link_done),
+    .pop_strobe       (qstate.pop_done),
+    .unlink_strobe    (qstate.unlink_done),
+    .reading_valid    (qstate.reading_valid),
+    .released         (pkt.released),
+    .write_count      (u_wbuf.count),
+    .unlink_confirm   (unlink.confirm),
+    .walk_guard       (cls.walk_guard),
+    .walk_queue       (cls.walk_queue),
+    .stage_valid      (stage_valid),
+    .stage_unlink     (stage_unlink),
+    .stage_allowed    (stage_allowed),
+    .stage_queue      (stage_queue),
+    .stage_unlink_done(stage_unlink_done)
 );

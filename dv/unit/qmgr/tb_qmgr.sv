@@ -80,6 +80,11 @@ module tb;
     bit    unlink;
     int    unlink_queue;
     cell_t unlink_victim;
+    bit    unlink_asked;
+    bit    unlink_confirm;
+    bit    pop_asked;
+    bit    walk_guard;
+    int    walk_queue;
     bit    splice[3];
     cell_t splice_first[3];
     cell_t splice_last[3];
@@ -112,6 +117,22 @@ module tb;
   // Pop taken last cycle, checked against the slack in this one
   bit pop_checking;
   int pop_checking_queue;
+
+  // Unlink taken last cycle, confirmed or not in this one
+  bit unlink_checking;
+  int unlink_checking_queue;
+  cell_t unlink_checking_victim;
+  bit stage_confirm;
+  bit taken_confirm;
+  bit directed_confirm = 1;
+
+  // Map walk guard of the admission stand-in
+  int guard_rate;  // per mille
+  int guard_step;
+  bit walk_guard;
+  int walk_queue;
+  int count_guarded_pops;
+  int count_unconfirmed;
 
   // Marks expected
   bit writing_valid;
@@ -180,6 +201,8 @@ module tb;
   int pushout_queue;
   cell_t pushout_victim;
   int pushout_gap;
+  bit pushout_confirm;
+  int spec_rate;
   Packet victims[$];
 
   // Drive every input to its idle value
@@ -211,6 +234,7 @@ module tb;
     unlink.valid = 1'b0;
     unlink.queue = '0;
     unlink.victim = '0;
+    unlink.confirm = unlink_checking ? stage_confirm : (agents_on ? rng.chance(50) : 1'b1);
     pkt.released = 1'b0;
     pkt.released_first = '0;
     for (int q = 0; q < NumQueues; q++) cls.queue_class[q] = queue_class[q];
@@ -223,6 +247,8 @@ module tb;
     cls.slack_active = slack_active;
     cls.slack_class = class_t'(slack_class);
     cls.slack_cells = (CountWidth + 1)'(slack_register);
+    cls.walk_guard = walk_guard;
+    cls.walk_queue = queue_t'(walk_queue);
   endtask
 
   // Model and checks
@@ -241,6 +267,10 @@ module tb;
     slack_debit = 0;
     slack_timer = 0;
     pop_checking = 0;
+    unlink_checking = 0;
+    walk_guard = 0;
+    walk_queue = 0;
+    guard_step = 0;
     link_hold = '0;
     foreach (hold_timer[k]) hold_timer[k] = 0;
     free_starved = 0;
@@ -329,6 +359,7 @@ module tb;
       pop_expect.push_back(e);
       pop_checking = 0;
     end
+    apply_unlink();
 
     if (seen.take) begin
       cell_t one[$];
@@ -383,21 +414,50 @@ module tb;
       pop_checking_queue = seen.pop_queue;
     end
 
+    if (seen.pop && seen.walk_guard &&
+        (seen.pop_queue == seen.walk_queue || seen.pop_queue == (seen.walk_queue + 1) % NumQueues))
+      fail($sformatf(
+           "pop of queue %0d taken while the walk guards %0d", seen.pop_queue, seen.walk_queue));
+    if (seen.pop_asked && !seen.pop && seen.walk_guard) count_guarded_pops++;
+
     if (seen.unlink) begin
-      Expectation e = new();
-      int q = seen.unlink_queue;
-      e.queue = q;
-      e.accepted = 0;
-      if (queues.size(q) != 0 && queues.tail(q).first == seen.unlink_victim) begin
-        e.accepted = 1;
-        e.pkt = queues.take_tail(q);
-        count_unlinks++;
-      end else begin
-        count_unlinks_refused++;
-      end
-      e.view = queues.view(q);
-      unlink_expect.push_back(e);
+      unlink_checking = 1;
+      unlink_checking_queue = seen.unlink_queue;
+      unlink_checking_victim = seen.unlink_victim;
+      stage_confirm = taken_confirm;
     end
+  endfunction
+
+  // Unlink in its descriptor cycle, which went ahead of every other request
+  // of that cycle. An unconfirmed one is refused and leaves no trace.
+  function automatic void apply_unlink();
+    Expectation e = new();
+    int q = unlink_checking_queue;
+    bit holds;
+    if (!unlink_checking) begin
+      if (seen.unlink_asked && !seen.unlink) fail("unlink request not taken");
+      return;
+    end
+    e.queue = q;
+    e.accepted = 0;
+    if (!seen.unlink_confirm) begin
+      count_unconfirmed++;
+    end else if (queues.size(q) != 0 && queues.tail(q).first == unlink_checking_victim) begin
+      e.accepted = 1;
+      e.pkt = queues.take_tail(q);
+      count_unlinks++;
+    end else begin
+      count_unlinks_refused++;
+    end
+    if (trace) $display("%0d unlink q%0d confirm %0b", cycle_count, q, seen.unlink_confirm);
+    e.view = queues.view(q);
+    unlink_expect.push_back(e);
+    unlink_checking = 0;
+
+    // Only an unlink of the same queue that takes effect may hold the next one back
+    holds = e.accepted && seen.unlink_queue == q;
+    if (seen.unlink_asked && !seen.unlink && !holds)
+      fail($sformatf("unlink of queue %0d not taken", seen.unlink_queue));
   endfunction
 
   // Splices and releases taken in the last cycle
@@ -564,8 +624,8 @@ module tb;
   endfunction
 
   function automatic bit settled();
-    return !pop_checking && link_expect.size() == 0 && pop_expect.size() == 0 &&
-        unlink_expect.size() == 0;
+    return !pop_checking && !unlink_checking && link_expect.size() == 0 &&
+        pop_expect.size() == 0 && unlink_expect.size() == 0;
   endfunction
 
   // State seen in this cycle
@@ -646,6 +706,19 @@ module tb;
         hold_timer[k] = rng.range(4, 120);
       end
     end
+    if (walk_guard) begin
+      // The cycle before the first step guards queue 0, then one queue a cycle
+      guard_step++;
+      walk_queue = (guard_step <= NumQueues) ? guard_step - 1 : 0;
+      walk_guard = guard_step <= NumQueues;
+    end else if (rng.below(
+            1000
+        ) < guard_rate && writer_state == WriterIdle && !pushout_active && !unlink_checking) begin
+      // Like admission, the walk starts with nothing being written and no unlink under way
+      walk_guard = 1;
+      walk_queue = 0;
+      guard_step = 0;
+    end
     if (slack_timer > 0) begin
       slack_timer--;
       if (slack_timer == 0) begin
@@ -693,7 +766,7 @@ module tb;
   function automatic void writer_drive();
     case (writer_state)
       WriterIdle: begin
-        if (rng.chance(start_rate)) begin
+        if (rng.chance(start_rate) && !walk_guard) begin
           writer_queue  = rng.below(NumQueues);
           writer_length = pick_length();
           writer_needed = int'(cells_of(writer_length));
@@ -785,11 +858,14 @@ module tb;
     end
     if (pushout_gap > 0) begin
       pushout_gap--;
-    end else if (!pushout_active && victims.size() < 2 && rng.chance(unlink_rate)) begin
+    end else if (!pushout_active && !walk_guard && victims.size() < 2 && rng.chance(
+            unlink_rate
+        )) begin
       pushout_active = 1;
       pushout_queue = pick_queue();
       pushout_victim = rng.chance(stale_rate) ? cell_t'(rng.below(NumCells)) :
           qstate.tail[pushout_queue];
+      pushout_confirm = rng.chance(spec_rate) ? rng.chance(50) : 1'b1;
     end
     if (pushout_active) begin
       unlink.valid  = 1'b1;
@@ -819,7 +895,7 @@ module tb;
     end
     if (seen.unlink) begin
       pushout_active = 0;
-      pushout_gap = 1;
+      pushout_gap = rng.below(2);
     end
     if (seen.splice[2]) void'(victims.pop_front());
   endfunction
@@ -901,6 +977,12 @@ module tb;
     seen.unlink = unlink.valid && unlink.ready;
     seen.unlink_queue = int'(unlink.queue);
     seen.unlink_victim = unlink.victim;
+    seen.unlink_asked = unlink.valid;
+    taken_confirm = agents_on ? pushout_confirm : directed_confirm;
+    seen.unlink_confirm = unlink.confirm;
+    seen.pop_asked = pop.valid;
+    seen.walk_guard = walk_guard;
+    seen.walk_queue = walk_queue;
     seen.splice[0] = discard_splice.valid && discard_splice.ready;
     seen.splice_first[0] = discard_splice.first;
     seen.splice_last[0] = discard_splice.last;
@@ -958,6 +1040,9 @@ module tb;
     foreach (hold_timer[k]) hold_timer[k] = 0;
     slack_active = 0;
     slack_timer  = 0;
+    guard_rate   = 0;
+    walk_guard   = 0;
+    walk_queue   = 0;
 
     // The writer may need pops to free cells for the packet it has started
     if (pop_rate == 0) pop_rate = 20;
@@ -1391,6 +1476,188 @@ module tb;
     end
   endtask
 
+  // Unlinks that are not confirmed, unlinks right behind a pop, priority and the walk guard
+
+  // One request in one cycle, which must be taken or left as the caller says
+  task automatic pop_once(int q, bit expect_taken, string what);
+    begin_cycle();
+    pop.valid = 1'b1;
+    pop.queue = queue_t'(q);
+    end_cycle();
+    if (seen.pop != expect_taken)
+      fail($sformatf("%s: pop of queue %0d taken %0b, expected %0b", what, q, seen.pop, expect_taken
+           ));
+  endtask
+
+  task automatic unlink_once(int q, cell_t victim, string what);
+    begin_cycle();
+    unlink.valid  = 1'b1;
+    unlink.queue  = queue_t'(q);
+    unlink.victim = victim;
+    end_cycle();
+    if (!seen.unlink) fail($sformatf("%s: unlink of queue %0d not taken at once", what, q));
+  endtask
+
+  task automatic settle_directed(string label);
+    step(4);
+    drain_dequeue();
+    agents_on = 1;
+    set_rates(0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 0, 0);
+    quiesce(label);
+    agents_on = 0;
+    empty_queues();
+  endtask
+
+  task automatic test_unlink_confirm();
+    int q = 1 % NumQueues;
+    cell_t first;
+    cell_t last;
+
+    // Not confirmed: the pop of the same queue in the next cycle is not held back
+    for (int i = 0; i < 3; i++) add_packet(q, len_t'(64 + 128 * i));
+    step(2);
+    directed_confirm = 0;
+    unlink_once(q, qstate.tail[q], "unconfirmed");
+    directed_confirm = 1;
+    pop_once(q, 1, "pop behind an unconfirmed unlink");
+    step(4);
+    if (qstate.pkt_count[q] != count_t'(2)) fail("unconfirmed unlink changed the queue");
+
+    // Not confirmed: a link into the same queue in the next cycle is taken
+    make_packet(len_t'(300), first, last);
+    directed_confirm = 0;
+    unlink_once(q, qstate.tail[q], "unconfirmed");
+    directed_confirm = 1;
+    begin_cycle();
+    qlink.valid  = 1'b1;
+    qlink.queue  = queue_t'(q);
+    qlink.first  = first;
+    qlink.last   = last;
+    qlink.length = len_t'(300);
+    end_cycle();
+    if (!seen.link) fail("link behind an unconfirmed unlink held back");
+    step(4);
+
+    // Confirmed: the pop of the same queue waits one cycle
+    unlink_once(q, qstate.tail[q], "confirmed");
+    pop_once(q, 0, "pop behind a confirmed unlink");
+    pop_now(q);
+    settle_directed("unlink confirm");
+  endtask
+
+  task automatic test_unlink_after_pop();
+    int q = 1 % NumQueues;
+    cell_t victim;
+
+    // One to three packets, the head popped one cycle before the unlink of the tail
+    for (int count = 1; count <= 3; count++) begin
+      for (int i = 0; i < count; i++) add_packet(q, len_t'(64 + 200 * i));
+      step(2);
+      victim = qstate.tail[q];
+      pop_now(q);
+      unlink_once(q, victim, "unlink behind a pop");
+      step(4);
+      if (qstate.pkt_count[q] != count_t'((count > 2) ? count - 2 : 0))
+        fail($sformatf("unlink behind a pop of %0d packets leaves %0d", count, qstate.pkt_count[q]
+             ));
+      settle_directed("unlink behind a pop");
+    end
+
+    // The pop is refused for lack of slack, so the unlink takes the only packet
+    add_packet(q, len_t'(256));
+    step(2);
+    victim = qstate.tail[q];
+    slack_active = 1;
+    slack_class = int'(queue_class[q]) + 1;
+    slack_register = 0;
+    slack_true = 0;
+    pop_now(q);
+    unlink_once(q, victim, "unlink behind a refused pop");
+    step(4);
+    slack_active = 0;
+    if (qstate.pkt_count[q] != '0) fail("unlink behind a refused pop left the packet");
+    settle_directed("unlink behind a refused pop");
+  endtask
+
+  task automatic test_unlink_priority();
+    int q = 2 % NumQueues;
+    int r = 3 % NumQueues;
+    cell_t first;
+    cell_t last;
+
+    add_packet(q, len_t'(64));
+    add_packet(q, len_t'(64));
+    add_packet(r, len_t'(64));
+    make_packet(len_t'(128), first, last);
+    step(2);
+    begin_cycle();
+    qlink.valid = 1'b1;
+    qlink.queue = queue_t'(r);
+    qlink.first = first;
+    qlink.last = last;
+    qlink.length = len_t'(128);
+    pop.valid = 1'b1;
+    pop.queue = queue_t'(r);
+    unlink.valid = 1'b1;
+    unlink.queue = queue_t'(q);
+    unlink.victim = qstate.tail[q];
+    end_cycle();
+    if (!seen.unlink || seen.pop || seen.link) fail("unlink did not go ahead of a pop and a link");
+    begin
+      bit link_left = 1;
+      bit pop_left = 1;
+      while (link_left || pop_left) begin
+        begin_cycle();
+        if (link_left) begin
+          qlink.valid  = 1'b1;
+          qlink.queue  = queue_t'(r);
+          qlink.first  = first;
+          qlink.last   = last;
+          qlink.length = len_t'(128);
+        end
+        if (pop_left) begin
+          pop.valid = 1'b1;
+          pop.queue = queue_t'(r);
+        end
+        end_cycle();
+        if (seen.link) link_left = 0;
+        if (seen.pop) pop_left = 0;
+      end
+    end
+    settle_directed("unlink priority");
+  endtask
+
+  task automatic test_walk_guard();
+    for (int q = 0; q < 3; q++) add_packet(q, len_t'(64));
+    step(2);
+
+    // A pop of queue 1 waits while the walk is at queue 0 or 1, and goes at queue 2
+    walk_guard = 1;
+    walk_queue = 0;
+    for (int cycle = 0; cycle < 4; cycle++) begin
+      if (cycle == 2) walk_queue = 1;
+      if (cycle == 3) walk_queue = 2;
+      pop_once(1, cycle == 3, "queue 1 under the walk guard");
+    end
+
+    // The last step guards queue 0 as well
+    walk_queue = NumQueues - 1;
+    pop_once(0, 0, "queue 0 under the guard of the last queue");
+    pop_once(0, 0, "queue 0 under the guard of the last queue");
+    walk_guard = 0;
+    walk_queue = 0;
+    pop_once(0, 1, "queue 0 after the walk");
+    step(4);
+    drain_dequeue();
+
+    // A pop beside the guard goes at once
+    walk_guard = 1;
+    walk_queue = 0;
+    pop_once(2, 1, "queue 2 beside the guard");
+    walk_guard = 0;
+    settle_directed("walk guard");
+  endtask
+
   // The free list refilled by splices while the prefetch drains it
   task automatic test_free_refill();
     cell_t held[$];
@@ -1549,10 +1816,16 @@ module tb;
     test_unlink_races();
     test_forwarding();
     test_evict_behind_link();
+    test_unlink_confirm();
+    test_unlink_after_pop();
+    test_unlink_priority();
+    test_walk_guard();
     count_cells("directed");
     test_free_refill();
 
+    spec_rate = 30;
     set_rates(50, 80, 5, 40, 50, 30, 20, 70, 10, 1, 1, 10);
+    guard_rate = 10;
     random_traffic("mixed", 12000);
     count_cells("mixed");
 
@@ -1565,6 +1838,7 @@ module tb;
     count_cells("backlog");
 
     set_rates(90, 60, 20, 10, 100, 60, 40, 30, 40, 2, 3, 20);
+    guard_rate = 10;
     random_traffic("pushout heavy", 12000);
     count_cells("pushout heavy");
 
@@ -1572,6 +1846,7 @@ module tb;
 
     for (int q = 0; q < NumQueues; q++) queue_class[q] = class_t'(rng.below(NumClasses));
     set_rates(70, 90, 5, 50, 30, 40, 20, 80, 20, 1, 2, 10);
+    guard_rate = 10;
     random_traffic("remapped", 12000);
     empty_queues();
     count_cells("final");
@@ -1582,6 +1857,8 @@ module tb;
     $display("splices %0d discard, %0d release, %0d pushout; %0d link waits on hold",
              count_splices[0], count_splices[1], count_splices[2], count_held_waits);
     $display("peak %0d cells queued, %0d cycles with no free cell", peak_queued, count_buffer_full);
+    $display("%0d unlinks not confirmed, %0d pops held back by the walk guard", count_unconfirmed,
+             count_guarded_pops);
     if (errors == 0) $display("TEST PASSED after %0d cycles", cycle_count);
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
