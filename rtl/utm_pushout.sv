@@ -2,10 +2,12 @@
 //
 // We keep a candidate victim ready in every cycle: the lowest allowed class whose
 // term of E is positive, and its next non-empty queue after the last victim queue
-// of that class. On a start we unlink the candidate's tail, and while qmgr answers
-// we work out what the victim returns, so the next candidate is taken in the cycle
-// of the answer and a run sustains one victim every two cycles until the deficit is
-// gone. Accepted victims are credited to admission and spliced to the free list.
+// of that class. In the decision cycle of a pushout arrival we offer the candidate's
+// unlink before the decision is known, and confirm it to qmgr a cycle later only if
+// the run starts. While qmgr reads a victim's descriptor we work out whether it is
+// enough and which victim follows it, so its answer either ends the run or issues the
+// next unlink at once, one victim every two cycles. Accepted victims are credited to
+// admission and spliced to the free list.
 module utm_pushout
   import utm_pkg::*;
 (
@@ -27,14 +29,6 @@ module utm_pushout
   typedef logic signed [CountWidth:0] excess_t;
   typedef logic [SpliceIndexWidth:0] splice_count_t;
 
-  typedef enum logic [1:0] {
-    Idle,
-    Issue,
-    Wait
-  } state_e;
-
-  state_e state;
-
   // First queue of req after ptr, wrapping round
   function automatic queue_t next_queue(logic [NumQueues-1:0] req, queue_t ptr);
     queue_t upper;
@@ -55,43 +49,79 @@ module utm_pushout
     return upper_found ? upper : lowest;
   endfunction
 
-  // Victim in flight
+  // Run and the unlink in flight
+  logic run;
+  logic outstanding;
+  logic staging;
+  logic speculative;
   logic requested;
+  logic answered;
+  logic credited;
+  logic victim_live;
+
+  // Victim offered last, with what it is expected to return
   queue_t victim_queue;
+  logic [NumQueues-1:0] victim_select;
   class_t victim_class;
   cell_t victim_cell;
-  len_t victim_length;
   pkt_cells_t victim_cells;
+  diff_t victim_gain;
+  logic victim_within_gain;
   excess_t excess_after;
+
+  // Shortfall of the run before and after the victim in flight
   diff_t deficit;
+  diff_t deficit_now;
   diff_t deficit_after;
   logic victim_fits;
 
   // Round-robin pointers, one per class
   queue_t last_queue[NumClasses];
 
-  // Candidate of the previous cycle
+  // Candidate of the previous cycle, with the excess of its class once the
+  // victims before it are credited
   logic candidate_found;
   class_t candidate_class;
   queue_t candidate_queue;
+  excess_t candidate_excess;
 
-  logic credited;
-  assign credited = (state == Wait) && unlink.done && unlink.accepted;
+  assign answered = outstanding && unlink.done;
+  assign credited = answered && unlink.accepted && run;
 
-  // Class view after this cycle's victim
+  // A speculative unlink takes effect only if its run starts now
+  assign unlink.confirm = !speculative || po.start;
+  assign victim_live = staging && unlink.confirm;
+
+  // Class view after the victim in flight. In its descriptor cycle we take it
+  // as accepted, emptying its queue if it holds one packet, and in its answer
+  // cycle we stand in for the credit that admission applies at the end of it.
   excess_t excess_now[NumClasses];
+  logic [NumQueues-1:0] nonempty_view;
   logic [NumQueues-1:0] class_queues[NumClasses];
   logic [NumClasses-1:0] positive;
   queue_t class_next[NumClasses];
   queue_t stored_next[NumClasses];
   queue_t victim_next;
+  logic adjust;
+  logic [NumClasses-1:0] class_mask;
+
+  assign adjust = victim_live || credited;
+
+  // Between arrivals we look at every class, because the classes of the next
+  // arrival are not known when its speculative candidate is chosen. The lowest
+  // class of all, if the arrival may evict from it, is also the lowest of its own.
+  assign class_mask = (po.decide || po.start || run) ? po.victim_classes : '1;
 
   // The search from the victim's queue runs once, for its class alone, and the
-  // credit picks between it and the stored pointer's search at the end.
+  // adjustment picks between it and the stored pointer's search at the end.
   always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      nonempty_view[q] = (victim_live && victim_select[q]) ? (qstate.pkt_count[q] > count_t'(1)) :
+          qstate.nonempty[q];
+    end
     for (int k = 0; k < NumClasses; k++) begin
       for (int q = 0; q < NumQueues; q++) begin
-        class_queues[k][q] = qstate.nonempty[q] && cls.queue_class[q] == class_t'(k);
+        class_queues[k][q] = nonempty_view[q] && cls.queue_class[q] == class_t'(k);
       end
       stored_next[k] = next_queue(class_queues[k], last_queue[k]);
     end
@@ -100,11 +130,11 @@ module utm_pushout
     for (int k = 0; k < NumClasses; k++) begin
       excess_now[k] = po.excess[k];
       class_next[k] = stored_next[k];
-      if (credited && victim_class == class_t'(k)) begin
+      if (adjust && victim_class == class_t'(k)) begin
         excess_now[k] = excess_after;
         class_next[k] = victim_next;
       end
-      positive[k] = po.victim_classes[k] && (|class_queues[k]) && excess_now[k] > 0;
+      positive[k] = class_mask[k] && (|class_queues[k]) && excess_now[k] > 0;
     end
   end
 
@@ -125,13 +155,15 @@ module utm_pushout
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      candidate_found <= 1'b0;
-      candidate_class <= '0;
-      candidate_queue <= '0;
+      candidate_found  <= 1'b0;
+      candidate_class  <= '0;
+      candidate_queue  <= '0;
+      candidate_excess <= '0;
     end else begin
-      candidate_found <= found_next;
-      candidate_class <= class_pick;
-      candidate_queue <= class_next[class_pick];
+      candidate_found  <= found_next;
+      candidate_class  <= class_pick;
+      candidate_queue  <= class_next[class_pick];
+      candidate_excess <= excess_now[class_pick];
     end
   end
 
@@ -143,12 +175,16 @@ module utm_pushout
   splice_count_t splice_count;
   logic splice_push;
   logic splice_pop;
+  logic splice_room;
 
   assign splice_push  = credited;
   assign splice_pop   = splice.valid && splice.ready;
   assign splice.valid = splice_count != '0;
   assign splice.first = splice_first[splice_head];
   assign splice.last  = splice_last[splice_head];
+
+  // Room for the victim offered now, counting the one credited in this cycle
+  assign splice_room  = splice_count + splice_count_t'(splice_push) < splice_count_t'(SpliceDepth);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -174,48 +210,55 @@ module utm_pushout
   end
 
   // Unlink request
-  logic   issuing;
-  logic   offer;
-  queue_t offer_queue;
-  class_t offer_class;
-  len_t   offer_length;
+  logic candidate_ready;
+  logic offer_speculative;
+  logic offer_run;
+  logic run_may_offer;
 
-  assign issuing = (state == Issue) || po.start;
-  assign offer = requested || (candidate_found && qstate.nonempty[candidate_queue] &&
-                               splice_count < splice_count_t'(SpliceDepth));
-  assign offer_queue = requested ? victim_queue : candidate_queue;
-  assign offer_class = requested ? victim_class : candidate_class;
-  assign offer_length = requested ? victim_length : qstate.tail_length[candidate_queue];
+  assign candidate_ready = candidate_found && po.victim_classes[candidate_class] &&
+      qstate.nonempty[candidate_queue] && splice_room;
 
-  assign unlink.valid = issuing && offer;
-  assign unlink.confirm = 1'b1;
-  assign unlink.queue = offer_queue;
+  // A run offers when it starts with nothing in flight, in every cycle after
+  // that until a victim is taken, and in the answer of a victim that is not enough.
+  assign run_may_offer = ((run || po.start) && !outstanding) || (credited && !victim_fits);
+  assign offer_run = run_may_offer && (requested || candidate_ready);
+  assign offer_speculative = po.decide && !run && (!outstanding || answered) && candidate_ready;
+
+  assign unlink.valid = offer_run || offer_speculative;
+  assign unlink.queue = requested ? victim_queue : candidate_queue;
   assign unlink.victim = requested ? victim_cell : qstate.tail[candidate_queue];
 
-  // What the offered victim returns
-  diff_t   deficit_now;
-  diff_t   gain_bound;
-  excess_t offer_excess;
-  diff_t   offer_whole;
-  diff_t   offer_part;
+  // What the offered victim returns, whole cells and the round-up bit kept
+  // apart so each sum takes the round-up as an operand
+  len_t  offer_length;
+  diff_t offer_whole;
+  diff_t offer_part;
+  diff_t offer_gain;
 
-  assign deficit_now  = po.start ? diff_t'(po.deficit) : deficit;
-  assign offer_excess = po.excess[offer_class];
-  assign gain_bound   = offer_excess > 0 ? diff_t'(offer_excess) : '0;
-
-  // Whole cells and the round-up bit, kept apart so each sum takes the round-up as an operand
+  assign offer_length = qstate.tail_length[candidate_queue];
   assign offer_whole  = diff_t'(offer_length[LenWidth-1:OffsetWidth]);
   assign offer_part   = diff_t'(|offer_length[OffsetWidth-1:0]);
+  assign offer_gain   = candidate_excess > 0 ? diff_t'(candidate_excess) : '0;
+
+  // The victim returns min(cells, O - R) of shared space. We judge it in its
+  // descriptor cycle from registers only, against the shortfall that admission
+  // hands over with the start when the victim was speculative.
+  assign deficit_now  = po.start ? diff_t'(po.deficit) : deficit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state <= Idle;
+      run <= 1'b0;
+      outstanding <= 1'b0;
+      staging <= 1'b0;
+      speculative <= 1'b0;
       requested <= 1'b0;
       victim_queue <= '0;
+      victim_select <= '0;
       victim_class <= '0;
       victim_cell <= '0;
-      victim_length <= '0;
       victim_cells <= '0;
+      victim_gain <= '0;
+      victim_within_gain <= 1'b0;
       excess_after <= '0;
       deficit <= '0;
       deficit_after <= '0;
@@ -224,55 +267,48 @@ module utm_pushout
         last_queue[k] <= queue_t'(NumQueues - 1);
       end
     end else begin
-      if (issuing) begin
-        deficit   <= deficit_now;
-        requested <= unlink.valid && !unlink.ready;
-        if (unlink.valid) begin
-          victim_queue  <= offer_queue;
-          victim_class  <= offer_class;
-          victim_cell   <= unlink.victim;
-          victim_length <= offer_length;
-          victim_cells  <= pkt_cells_t'(offer_whole + offer_part);
-          excess_after  <= excess_t'(diff_t'(offer_excess) - offer_whole - offer_part);
-          // The victim returns min(cells, O - R) of shared space
-          victim_fits   <= deficit_now - offer_whole - offer_part <= 0 && deficit_now <= gain_bound;
-          if (offer_whole + offer_part - gain_bound <= 0) begin
-            deficit_after <= deficit_now - offer_whole - offer_part;
-          end else begin
-            deficit_after <= deficit_now - gain_bound;
-          end
+      if (po.start) begin
+        run <= 1'b1;
+      end else if (credited && victim_fits) begin
+        run <= 1'b0;
+      end
+
+      outstanding <= (unlink.valid && unlink.ready) || (outstanding && !unlink.done);
+      staging <= unlink.valid && unlink.ready;
+      requested <= offer_run && !unlink.ready;
+      if (unlink.valid && unlink.ready) begin
+        speculative <= offer_speculative;
+      end
+
+      if (unlink.valid && !requested) begin
+        victim_queue       <= candidate_queue;
+        victim_select      <= NumQueues'(1) << candidate_queue;
+        victim_class       <= candidate_class;
+        victim_cell        <= qstate.tail[candidate_queue];
+        victim_cells       <= pkt_cells_t'(offer_whole + offer_part);
+        victim_gain        <= offer_gain;
+        victim_within_gain <= offer_whole + offer_part - offer_gain <= 0;
+        excess_after       <= excess_t'(diff_t'(candidate_excess) - offer_whole - offer_part);
+      end
+
+      if (staging) begin
+        victim_fits <= deficit_now - diff_t'(victim_cells) <= 0 && deficit_now - victim_gain <= 0;
+        if (victim_within_gain) begin
+          deficit_after <= deficit_now - diff_t'(victim_cells);
+        end else begin
+          deficit_after <= deficit_now - victim_gain;
         end
+      end
+
+      if (po.start) begin
+        deficit <= diff_t'(po.deficit);
+      end else if (credited) begin
+        deficit <= deficit_after;
       end
 
       if (credited) begin
         last_queue[victim_class] <= victim_queue;
       end
-
-      unique case (state)
-        Idle: begin
-          if (po.start) begin
-            state <= (unlink.valid && unlink.ready) ? Wait : Issue;
-          end
-        end
-        Issue: begin
-          if (unlink.valid && unlink.ready) begin
-            state <= Wait;
-          end
-        end
-        Wait: begin
-          if (unlink.done) begin
-            if (unlink.accepted && victim_fits) begin
-              state <= Idle;
-            end else begin
-              state <= Issue;
-            end
-            if (unlink.accepted) begin
-              deficit <= deficit_after;
-            end
-          end
-        end
-        default: state <= Idle;
-      endcase
     end
   end
 

@@ -128,6 +128,12 @@ module tb;
   bit cur_discard;
   packet cur_discard_packet;
   bit cur_unlink_ready;
+
+  // Unlink in its second cycle at the queue manager
+  bit unlink_staged;
+  int unlink_staged_queue;
+  int unlink_staged_victim;
+  bit unlink_holds;
   bit cur_splice_ready;
 
   // Commit in progress
@@ -152,6 +158,7 @@ module tb;
   int count_pause_rise;
   int count_pause_fall;
   int count_unlink_refused;
+  int count_unconfirmed;
   int count_quiet_checks;
   int count_negative_free;
 
@@ -448,23 +455,35 @@ module tb;
       end
     end
 
-    // Queue manager: one operation in the cycle that ends, seen as a strobe in the next
+    // Queue manager: one operation in the cycle that ends, seen as a strobe in the
+    // next. An unlink takes a second cycle, in which pushout confirms it or not,
+    // and only a confirmed unlink keeps other operations off its queue.
     next_link_done = 0;
     next_pop_done = 0;
     next_unlink_done = 0;
     next_unlink_accepted = 0;
     slot_used = 0;
-    if (unlink.valid && cur_unlink_ready) begin
-      int q = int'(unlink.queue);
-      slot_used = 1;
+    unlink_holds = 0;
+    if (unlink_staged) begin
+      int q = unlink_staged_queue;
       next_unlink_done = 1;
-      if (queues[q].size() > 0 && queues[q][$].cell_ids[0] == int'(unlink.victim)) begin
+      if (!unlink.confirm) begin
+        count_unconfirmed++;
+      end else if (queues[q].size() > 0 && queues[q][$].cell_ids[0] == unlink_staged_victim) begin
         next_unlink_accepted = 1;
         next_victim = queues[q].pop_back();
         evicted.push_back(next_victim);
+        unlink_holds = 1;
       end else begin
         count_unlink_refused++;
       end
+      unlink_staged = 0;
+    end
+    if (unlink.valid && cur_unlink_ready) begin
+      slot_used = 1;
+      unlink_staged = 1;
+      unlink_staged_queue = int'(unlink.queue);
+      unlink_staged_victim = int'(unlink.victim);
     end
     if (!slot_used) begin
       bit can_link = 0;
@@ -472,7 +491,7 @@ module tb;
       int pop_queue = -1;
       if (link_fifo.size() > 0) begin
         if (cls.link_hold[cls.queue_class[link_fifo[0].queue]]) count_link_held++;
-        else can_link = 1;
+        else if (!(unlink_holds && link_fifo[0].queue == unlink_staged_queue)) can_link = 1;
       end
       if (force_pop_cycle == cycle) begin
         pop_queue = force_pop_queue;
@@ -483,6 +502,7 @@ module tb;
         end
         if (choices.size() > 0) pop_queue = choices[random_range(0, choices.size()-1)];
       end
+      if (unlink_holds && pop_queue == unlink_staged_queue) pop_queue = -1;
       if (pop_queue >= 0 && queues[pop_queue].size() > 0) begin
         if (cls.slack_active && cls.queue_class[pop_queue] < cls.slack_class &&
             queues[pop_queue][0].cells > int'(cls.slack_cells)) begin
@@ -855,6 +875,145 @@ module tb;
     drain("storm");
   endtask
 
+  // Pushout runs of several victims: with qmgr always ready and no pops, each
+  // victim after the first follows the one before it by two cycles
+  int run_credit_last;
+  int run_credit_gap_max;
+  int run_credits;
+  bit run_watch;
+
+  always @(posedge clk) begin
+    if (rst_n && run_watch && po.credit_valid) begin
+      if (run_credits > 0 && cycle - run_credit_last > run_credit_gap_max)
+        run_credit_gap_max = cycle - run_credit_last;
+      run_credit_last = cycle;
+      run_credits++;
+    end
+    if (rst_n && run_watch && po.done) run_credits = 0;
+  end
+
+  task automatic phase_victim_runs();
+    pool_t p[NumClasses];
+    int m[NumQueues];
+    int victims_wanted[2] = '{2, 4};
+    reset_config(p, m);
+    for (int k = 0; k < NumClasses; k++) begin
+      p[k] = '{
+          lossless: 0,
+          pushout: 0,
+          alpha: AlphaMax,
+          reserve: 0,
+          headroom: 0,
+          xoff: 0,
+          xon: 0
+      };
+    end
+    p[0].pushout = 1;
+    default_traffic();
+    pct_unlink_ready = 100;
+    pct_splice_ready = 100;
+    release_max = 4;
+    pct_pop = 0;
+    commit(p, m);
+    for (int q = 0; q < NumQueues; q++) begin
+      if (m[q] == 0) fill_class(q, MinLenBytes, NumCells * (q + 1) / (NumQueues / NumClasses));
+    end
+    fill_class(0, MinLenBytes, NumCells);
+    p[0].pushout = 0;
+    p[VideoClass].pushout = 1;
+    commit(p, m);
+
+    foreach (victims_wanted[i]) begin
+      int victims_before;
+      int latency;
+      length_mode = 1;
+      fixed_length = victims_wanted[i] * CellBytes;
+      fixed_queue = VideoClass * (NumQueues / NumClasses);
+      gap_max = 0;
+      pct_pop = 0;
+      run_credit_gap_max = 0;
+      run_credits = 0;
+      run_watch = 1;
+      victims_before = model.victims_total;
+      run_arrivals(1);
+      latency   = last_response - last_accept;
+      run_watch = 0;
+      if (model.victims_total - victims_before != victims_wanted[i]) begin
+        fail($sformatf(
+             "run for %0d cells evicted %0d packets",
+             victims_wanted[i],
+             model.victims_total - victims_before
+             ));
+      end
+      if (run_credit_gap_max > 2) begin
+        fail($sformatf(
+             "run of %0d victims has %0d cycles between victims",
+             victims_wanted[i],
+             run_credit_gap_max
+             ));
+      end
+      $display(
+          "pushout run of %0d victims: answered %0d cycles after the request, %0d cycles between victims",
+          victims_wanted[i], latency, run_credit_gap_max);
+    end
+    default_traffic();
+    drain("victim runs");
+  endtask
+
+  // The second victim of a class is judged by the class excess after the first:
+  // class 0 holds 3 cells over its reserve in 2-cell packets, so a 4-cell
+  // shortfall takes 2 cells from one packet of class 0, 1 from the next and 1
+  // from class 1
+  task automatic phase_second_victim();
+    pool_t p[NumClasses];
+    int m[NumQueues];
+    int per_class = NumQueues / NumClasses;
+    int victims_before;
+    if (NumClasses <= 2) return;
+    reset_config(p, m);
+    for (int k = 0; k < NumClasses; k++) begin
+      p[k] = '{
+          lossless: 0,
+          pushout: 0,
+          alpha: AlphaMax,
+          reserve: 0,
+          headroom: 0,
+          xoff: 0,
+          xon: 0
+      };
+    end
+    p[0].reserve = 9;
+    p[0].pushout = 1;
+    p[1].pushout = 1;
+    default_traffic();
+    pct_unlink_ready = 100;
+    pct_splice_ready = 100;
+    pct_pop = 0;
+    commit(p, m);
+    fill_class(0, 2 * CellBytes, 12);
+    fill_class(per_class, MinLenBytes, NumCells - 12);
+    p[0].pushout = 0;
+    p[1].pushout = 0;
+    p[VideoClass].pushout = 1;
+    commit(p, m);
+
+    length_mode = 1;
+    fixed_length = 4 * CellBytes;
+    fixed_queue = VideoClass * per_class;
+    gap_max = 0;
+    victims_before = model.victims_total;
+    run_arrivals(1);
+    while (model.busy) @(negedge clk);
+    if (model.victims_total - victims_before != 3) begin
+      fail($sformatf(
+           "a 4-cell shortfall over 3 cells of class 0 took %0d victims, not 3",
+           model.victims_total - victims_before
+           ));
+    end
+    default_traffic();
+    drain("second victim of a class");
+  endtask
+
   // F below zero: the arrival that cannot fit is dropped and nothing is evicted
   task automatic phase_negative_free();
     pool_t p[NumClasses];
@@ -1105,6 +1264,8 @@ module tb;
     run_arrivals(arrivals);
     drain("reset configuration");
     phase_storm();
+    phase_victim_runs();
+    phase_second_victim();
     phase_negative_free();
     phase_pop_sweep();
     phase_refused(8);
@@ -1119,6 +1280,7 @@ module tb;
              count_slack_refused, count_link_held, count_credit_in_run);
     $display("events: %0d unlinks refused, %0d walk moves, %0d pops during walks",
              count_unlink_refused, count_walk_moves, count_walk_pop);
+    $display("events: %0d speculative unlinks not confirmed", count_unconfirmed);
     $display("events: %0d pause rises, %0d falls, %0d counter checks, %0d decisions with F < 0",
              count_pause_rise, count_pause_fall, count_quiet_checks, count_negative_free);
     errors += model.errors;
