@@ -309,6 +309,62 @@ Limits
 * No test commits a map while a pushout run waits (finding 11).
 * Formal and mutation runs are not part of this plan.
 
+Checkers under Verilator
+------------------------
+
+Verilator 5.052 evaluates ``$past``, ``$stable``, ``$rose`` and ``$fell`` of a
+signal declared inside a generate loop on that signal's copy in the first
+iteration, whichever iteration the assertion sits in. We compared each form
+with an explicit flop in a small module on both simulators. The simulator got
+every form right. Verilator got the other forms right, which are these
+functions of a signal declared outside the loop and indexed by the genvar (also
+part-selects and nested loops), of a signal declared in a generate ``if``, and
+in a checker bound into module instances that sit in a generate loop. Plain
+reads of loop signals are right too. Verilator refuses to build these
+functions of an element of an unpacked array, inside a loop or not.
+
+So a checker never applies a sampled-value function to a signal declared in a
+generate loop. It keeps a flop of the previous value instead, reset with the
+design's reset, and compares against it. Every checker in ``dv/sva`` and the
+concurrent twins of the proof properties, with the views and ghost models they
+include, were read for these functions. Only the splice source hold check of
+``utm_bufmgr_sva`` (a source keeps a waiting request unchanged) has the
+affected form, and it has kept flops (``span_q``, ``waiting_q``) since it was
+written. All other uses take signals declared outside any loop, so no
+assertion needed rewriting.
+
+The hold check sees a waiting request only while the buffer manager's splice
+queue of that source is full, and no top-level test fills one. A probe that
+counted the cycles in which a splice request was valid and not ready found none
+in any of the 35 top-level tests on the simulator. This check and the hold
+checks in the three sources' own checkers are therefore shown to work only on a
+fault that floods a splice queue. The runs are listed below, together with the
+splice pick bound (the pick and the last grant name one of the three sources),
+which came with the buffer manager's fix for the elaboration warnings. The
+faults are deliberate test bugs, each applied to a copy of ``rtl/`` and run
+with ``tools/run_tests.py --rtl``. Verilator stops at the first failing
+assertion, so where another one failed first its model was run again with
+``+verilator+error+limit+100000``.
+
+.. table:: Deliberate faults against the buffer manager's checks
+
+   ==================  =====================================  ===========================  =====================  =====================
+   Check               Fault                                  Test                         Simulator              Verilator
+   ==================  =====================================  ===========================  =====================  =====================
+   Splice source hold  ``utm_pushout.sv``, a splice pushed    top_smoke                    fires on source 2 at   fires on source 2 at
+                       every cycle (``splice_push = 1'b1``)                                each dropped request,  each dropped request,
+                                                                                           after other checks     after other checks
+   Splice pick bound   ``utm_bufmgr.sv``, ``last_grant <=     top_pushout_release_discard  fires, the first       fires, the first
+                       grant + 1'b1``                                                      check to fail          check to fail
+   ==================  =====================================  ===========================  =====================  =====================
+
+In the pushout run the simulator also fires in earlier cycles, because the
+flooded entries of the pushout's splice queue hold unknown values there.
+Faults that flood the release source (a release offered on every beat read)
+and the discard source (a discard on every beat written) were tried as well.
+Only the simulator fired on them, and only on those unknown values, never on a
+changed request, so they are not in the table.
+
 Open questions on the specification
 -----------------------------------
 
