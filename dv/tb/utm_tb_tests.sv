@@ -522,37 +522,87 @@ package utm_test_pkg;
     env.check_registers(0);
   endtask
 
-  // 64-byte video every four cycles, each evicting one 64-byte packet
-  task automatic video_storm(utm_env env);
+  // Walk reads near queue operations and admission answers, counted by the
+  // bound monitor utm_tb_walk_cover. An offset is the cycle in which the walk
+  // read the queue minus the cycle in which the queue manager took the
+  // operation. An answer time runs from the cycle admission took the request
+  // to the cycle of its answer.
+  localparam int WalkNearPop = 0;
+  localparam int WalkNearUnlink = 1;
+  localparam int WalkNearLink = 2;
+  localparam int WalkKinds = 3;
+  localparam int WalkOffsetLow = -6;
+  localparam int WalkOffsetHigh = 6;
+  localparam int MaxRunVictims = 8;
+  int walk_offsets[WalkKinds][WalkOffsetHigh-WalkOffsetLow+1];
+  longint walk_read_cycle[NumQueues];
+  int answer_count[MaxRunVictims+1];
+  longint answer_cycles[MaxRunVictims+1];
+  longint answer_longest[MaxRunVictims+1];
+  bit run_active;
+  bit link_waiting;
+  int link_waiting_queue;
+  longint commit_cycle;
+  bit commit_in_run;
+  int commit_link_queue;
+
+  // Video arrivals back to back that each evict the given number of 64-byte
+  // packets, as short as their cells allow. The cycles per arrival are
+  // measured at the ingress, and the answer times by the walk monitor.
+  task automatic video_storm_of(utm_env env, int victims, int count, output real per_arrival);
+    int length = (victims == 1) ? MinLenBytes : (victims - 1) * CellBytes + 1;
     utm_packet storm[$];
     longint first = -1;
     longint last = -1;
     int evicting = 0;
-    real per_arrival;
-    env.watchdog = 1_000_000;
-    env.reset();
+    per_arrival = 0.0;
     pause_all(env);
     fill_for_pushout(env, MinLenBytes);
-    for (int i = 0; i < 300; i++) storm.push_back(env.packet(VideoQueue + (i % 8), MinLenBytes));
+    foreach (answer_count[i]) begin
+      answer_count[i] = 0;
+      answer_cycles[i] = 0;
+      answer_longest[i] = 0;
+    end
+    for (int i = 0; i < count; i++) storm.push_back(env.packet(VideoQueue + (i % 8), length));
     settle(env);
     foreach (storm[i]) begin
-      if (storm[i].outcomes == 1 && storm[i].admitted && storm[i].victim_count == 1) begin
+      if (storm[i].outcomes == 1 && storm[i].admitted && storm[i].victim_count == victims) begin
         if (first < 0) first = storm[i].t_first;
         last = storm[i].t_first;
         evicting++;
       end
     end
-    if (evicting < 100) fail($sformatf("only %0d storm arrivals evicted one packet each", evicting));
-    else begin
+    if (evicting < count / 3) begin
+      fail($sformatf("only %0d of %0d storm arrivals evicted %0d packets each", evicting, count, victims));
+    end else if (answer_count[victims] == 0) begin
+      fail($sformatf("the walk monitor saw no answer after a run of %0d victims", victims));
+    end else begin
       per_arrival = real'(last - first) / real'(evicting - 1);
-      note($sformatf("video storm: %0d arrivals each evicting one packet, %.2f cycles per arrival",
-                     evicting, per_arrival));
-      if (per_arrival > 4.0) fail($sformatf("video storm takes %.2f cycles per arrival", per_arrival));
+      note($sformatf({"video storm, %0d victims an arrival: %0d arrivals of %0d bytes, %.2f cycles per ",
+                      "arrival, answer %.2f cycles after the request on average and %0d at most"},
+                     victims, evicting, length, per_arrival,
+                     real'(answer_cycles[victims]) / real'(answer_count[victims]),
+                     answer_longest[victims]));
     end
     env.check_registers(0);
     resume_all(env);
     env.wait_drained();
     env.check_registers();
+  endtask
+
+  // 64-byte video every four cycles, each evicting one 64-byte packet, then
+  // storms that need two and four victims an arrival. The time a run takes is
+  // specified from the cycle admission takes the request, which the ports do
+  // not show, and those arrivals are longer in beats than their runs, so the
+  // two storms are reported and not checked.
+  task automatic video_storm(utm_env env);
+    real per_arrival;
+    env.watchdog = 1_500_000;
+    env.reset();
+    video_storm_of(env, 1, 300, per_arrival);
+    if (per_arrival > 4.0) fail($sformatf("video storm takes %.2f cycles per arrival", per_arrival));
+    video_storm_of(env, 2, 150, per_arrival);
+    video_storm_of(env, 4, 75, per_arrival);
   endtask
 
   // 10 Gb/s egress kept full with mixed sizes and a quantum under the longest packet
@@ -1291,7 +1341,9 @@ package utm_test_pkg;
       "pool_overclaim",
       "negative_free_space",
       "audio_behind_control_100m",
-      "audio_behind_jumbo_100m"
+      "audio_behind_jumbo_100m",
+      "map_walk_offsets",
+      "map_commit_in_run"
   };
 
   function automatic bit known_test(string name);
@@ -1344,8 +1396,251 @@ package utm_test_pkg;
       "negative_free_space": negative_free_space(env);
       "audio_behind_control_100m": audio_behind_jumbo(env, 48);
       "audio_behind_jumbo_100m": audio_behind_jumbo(env, 0);
+      "map_walk_offsets": map_walk_offsets(env);
+      "map_commit_in_run": map_commit_in_run(env);
       default: fail($sformatf("no test named %s", name));
     endcase
+  endtask
+
+  // Offsets that the walk tests sweep
+  localparam int SweepLow = -2;
+  localparam int SweepHigh = 3;
+
+  function automatic void clear_walk_offsets();
+    foreach (walk_offsets[kind, i]) walk_offsets[kind][i] = 0;
+  endfunction
+
+  function automatic int walk_count(int kind, int offset);
+    return walk_offsets[kind][offset-WalkOffsetLow];
+  endfunction
+
+  function automatic string walk_summary(int kind);
+    string text = "";
+    for (int offset = WalkOffsetLow; offset <= WalkOffsetHigh; offset++)
+      if (walk_count(kind, offset) > 0)
+        text = {text, $sformatf(" %0d (%0d times)", offset, walk_count(kind, offset))};
+    return (text == "") ? " none" : text;
+  endfunction
+
+  // Offsets of one sweep against the ones the specification rules out; every
+  // other offset of the sweep's range must be reached when required is set
+  function automatic void check_offsets(int kind, string what, int excluded[$], bit required);
+    string missing = "";
+    note($sformatf("%s: walk reads at offsets%s", what, walk_summary(kind)));
+    for (int offset = SweepLow; offset <= SweepHigh; offset++) begin
+      bit ruled_out = 0;
+      foreach (excluded[i]) if (excluded[i] == offset) ruled_out = 1;
+      if (ruled_out && walk_count(kind, offset) > 0)
+        fail($sformatf("%s: the walk read the queue at offset %0d, which the specification rules out",
+                       what, offset));
+      if (!ruled_out && walk_count(kind, offset) == 0) missing = {missing, $sformatf(" %0d", offset)};
+    end
+    if (missing == "") return;
+    if (required) fail($sformatf("%s: offsets%s never reached", what, missing));
+    else note($sformatf("%s: offsets%s do not occur, the walk is further away in this design", what, missing));
+  endfunction
+
+  // COMMIT of a map that moves queue q to another class. The APB host runs
+  // without idle cycles here, so the COMMIT lands a fixed number of cycles
+  // after the call.
+  task automatic move_queue(utm_env env, int q, int klass);
+    utm_config cfg = env.shadow.copy();
+    longint last_read = walk_read_cycle[q];
+    cfg.queue_class[q] = klass;
+    env.configure(cfg);
+    if (walk_read_cycle[q] == last_read)
+      fail($sformatf("the walk never moved queue %0d to class %0d", q, klass));
+  endtask
+
+  // First beat of p lead cycles before the caller goes on, or -lead cycles after
+  task automatic lead_by(utm_env env, utm_packet p, int lead);
+    if (lead < 0) begin
+      p.gap_before = -lead;
+      return;
+    end
+    while (!p.started && error_count < error_limit) env.cycles(1);
+    env.cycles(lead);
+  endtask
+
+  // Walk reads swept across the pops of queue q. The MAC takes a 64-byte
+  // packet every seven cycles, so the pops follow the wire. The egress side
+  // of a COMMIT holds the scheduler for a few cycles, so the walk is kept away
+  // from it: a 1,024-byte packet of a paused class is being written when the
+  // COMMIT comes, and the walk waits for its link. Each round starts that
+  // packet one cycle later, so the read lands at every phase of the pops.
+  // Each round starts from reset, so a round that goes wrong leaves the
+  // others intact.
+  task automatic walk_near_pops(utm_env env, int q, int away, int rounds);
+    localparam int BlockQueue = 32;
+    int home = env.shadow.queue_class[q];
+    clear_walk_offsets();
+    for (int i = 0; i < rounds && error_count < error_limit; i++) begin
+      utm_packet block;
+      env.reset();
+      env.mac.set_rate(12 << 16);
+      pause_all(env);
+      for (int j = 0; j < 32; j++) void'(env.packet(q, MinLenBytes));
+      settle(env, 100);
+      env.pause.value = ~8'((1 << home) | (1 << away));
+      env.cycles(20 + i);
+      block = env.packet(BlockQueue, 8 * CellBytes);
+      lead_by(env, block, 8);
+      move_queue(env, q, away);
+      if (walk_read_cycle[q] <= block.t_last)
+        fail($sformatf("the walk read queue %0d before %s was written", q, block.describe()));
+      resume_all(env);
+      env.wait_drained();
+      check_delivery(env);
+      env.check_registers();
+    end
+    env.mac.set_rate(0);
+  endtask
+
+  // Walk reads swept across the link of a packet of queue q, its first beat
+  // placed from eight cycles after the COMMIT is called to seven cycles before.
+  // The egress stays paused and only the last round drains it.
+  task automatic walk_near_links(utm_env env, int q, int away, int rounds);
+    clear_walk_offsets();
+    for (int i = 0; i < rounds && error_count < error_limit; i++) begin
+      utm_packet p;
+      env.reset();
+      if (env.shadow.queue_class[q] > 4) begin
+        utm_config cfg = env.shadow.copy();
+        cfg.queue_class[q] = 0;
+        env.configure(cfg);
+      end
+      pause_all(env);
+      for (int j = 0; j < 4; j++) void'(env.packet(q, MinLenBytes));
+      settle(env, 100);
+      p = env.packet(q, MinLenBytes);
+      lead_by(env, p, i - 8);
+      move_queue(env, q, away);
+      settle(env, 100);
+      env.check_registers(0);
+      if (i == rounds - 1) begin
+        resume_all(env);
+        env.wait_drained();
+        check_delivery(env);
+        env.check_registers();
+      end
+    end
+  endtask
+
+  // Walk reads swept across the eviction of a packet of queue q by a 64-byte
+  // video arrival, placed as in the link sweep. Classes home and away have no
+  // reserve, so every cell of queue q is evictable, and class 4 reserves most
+  // of the buffer, so a short fill leaves no shared space.
+  task automatic walk_near_unlinks(utm_env env, int q, int home, int away, int rounds);
+    clear_walk_offsets();
+    for (int i = 0; i < rounds && error_count < error_limit; i++) begin
+      utm_config cfg;
+      utm_packet video;
+      env.reset();
+      cfg = env.shadow.copy();
+      cfg.klass[home].reserve = 0;
+      cfg.klass[away].reserve = 0;
+      cfg.klass[4].reserve = 0;
+      cfg.klass[4].reserve = NumCells - 24 - cfg.reserved_total();
+      cfg.queue_class[q] = home;
+      env.configure(cfg);
+      pause_all(env);
+      for (int j = 0; j < 16; j++) void'(env.packet(q, MinLenBytes));
+      settle(env, 100);
+
+      // The first 32 video cells come from the video reserve
+      do begin
+        while (free_now(env) > 0) void'(env.packet(VideoQueue + env.rng.range(0, 7), MinLenBytes));
+        settle(env, 50);
+      end while (free_now(env) > 0 && error_count < error_limit);
+      video = env.packet(VideoQueue + i % 8, MinLenBytes);
+      lead_by(env, video, i - 8);
+      move_queue(env, q, away);
+      settle(env, 100);
+      env.check_registers(0);
+      if (!video.admitted || video.victim_count != 1)
+        fail($sformatf("%s does not evict exactly one packet in the model", video.describe()));
+      if (i == rounds - 1) begin
+        resume_all(env);
+        env.wait_drained();
+        check_delivery(env);
+        env.check_registers();
+      end
+    end
+  endtask
+
+  // A map COMMIT whose walk reads the remapped queue at each offset from -2
+  // to +3 cycles of a pop of that queue, and near links and evictions of it.
+  // Every round ends with every class occupancy, the total, the counters and
+  // the egress against the model.
+  //
+  // A pop of the queue being read or of the queue after it waits, from the
+  // cycle before the walk reads queue 0, so offsets 0 and +1 must not occur
+  // and every other one must. The walk starts only when no packet is being
+  // written or waits to link and no decision or run is open, and takes no
+  // request until it ends, so a link or eviction cannot come at or after the
+  // read of queue 0, the first one read, nor while the walk runs up to the
+  // cycle after the read of queue 63, the last one. Those sweeps check that
+  // none comes there and report the offsets that the design's start and end
+  // of the walk leave.
+  task automatic map_walk_offsets(utm_env env);
+    env.watchdog = 3_000_000;
+    env.apb.idle_max = 0;
+    walk_near_pops(env, 9, 3, 16);
+    check_offsets(WalkNearPop, "pops of queue 9", '{0, 1}, 1);
+    walk_near_pops(env, 0, 2, 16);
+    check_offsets(WalkNearPop, "pops of queue 0", '{0, 1}, 1);
+    walk_near_links(env, 0, 1, 16);
+    check_offsets(WalkNearLink, "links of queue 0", '{-2, -1, 0}, 0);
+    walk_near_links(env, 63, 1, 16);
+    check_offsets(WalkNearLink, "links of queue 63", '{-1, 0, 1, 2, 3}, 0);
+    walk_near_unlinks(env, 0, 0, 1, 16);
+    check_offsets(WalkNearUnlink, "evictions from queue 0", '{-2, -1, 0}, 0);
+    walk_near_unlinks(env, 63, 0, 1, 16);
+    check_offsets(WalkNearUnlink, "evictions from queue 63", '{-1, 0, 1, 2, 3}, 0);
+  endtask
+
+  // A map COMMIT while a pushout run evicts, with a packet of the remapped
+  // queue waiting to link behind the run. The walk must wait for the run and
+  // the link, so the run ends and no cell is charged to a class twice.
+  task automatic map_commit_in_run(utm_env env);
+    localparam int Rounds = 8;
+    utm_config cfg;
+    int reached = 0;
+    env.watchdog = 1_500_000;
+    env.reset();
+    env.apb.idle_max = 0;
+
+    // Class 0 takes all 700 cells of the fill, enough victims for every run
+    cfg = env.shadow.copy();
+    cfg.klass[0].alpha = AlphaMax;
+    env.configure(cfg);
+    pause_all(env);
+    fill_for_pushout(env, MinLenBytes);
+    env.check_registers(0);
+
+    // Each COMMIT lands after the latest cycle at which the model may place
+    // the video's decision, 64 cycles after its first beat, so the model
+    // decides it under the old map alone, and well before its 72-victim run ends
+    for (int i = 0; i < Rounds && error_count < error_limit; i++) begin
+      int q = 8 + i;
+      utm_packet lower = env.packet(q, 4 * CellBytes);
+      utm_packet video = env.packet(VideoQueue + i % 8, MaxLenBytes);
+      lead_by(env, video, 62 + 9 * i);
+      move_queue(env, q, (i % 2) ? 6 : 0);
+      if (commit_in_run && commit_link_queue == q) reached++;
+      note($sformatf("COMMIT %0d cycles after the video's first beat: %s, %s", commit_cycle - video.t_first,
+                     commit_in_run ? "in its run" : "outside a run",
+                     (commit_link_queue == q) ? "link of the remapped queue waiting" : "no link waiting"));
+      settle(env, 100);
+      env.check_registers(0);
+      if (!lower.admitted || !video.admitted || video.victim_count == 0)
+        fail($sformatf("the model did not admit %s and %s with a run", lower.describe(), video.describe()));
+    end
+    if (reached == 0) fail("no COMMIT came while a run evicted and a link of the remapped queue waited");
+    resume_all(env);
+    env.wait_drained();
+    check_delivery(env);
+    env.check_registers();
   endtask
 
 endpackage
