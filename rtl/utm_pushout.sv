@@ -29,24 +29,29 @@ module utm_pushout
   typedef logic signed [CountWidth:0] excess_t;
   typedef logic [SpliceIndexWidth:0] splice_count_t;
 
+  // Lowest set bit of a queue vector, by a tree of pairs so its depth grows
+  // with the log of the queue count
+  function automatic queue_t lowest_queue(logic [NumQueues-1:0] req);
+    logic   found[2*NumQueues];
+    queue_t index[2*NumQueues];
+    for (int i = 0; i < NumQueues; i++) begin
+      found[NumQueues+i] = req[i];
+      index[NumQueues+i] = queue_t'(i);
+    end
+    for (int node = NumQueues - 1; node >= 1; node--) begin
+      found[node] = found[2*node] || found[2*node+1];
+      index[node] = found[2*node] ? index[2*node] : index[2*node+1];
+    end
+    return index[1];
+  endfunction
+
   // First queue of req after ptr, wrapping round
   function automatic queue_t next_queue(logic [NumQueues-1:0] req, queue_t ptr);
-    queue_t upper;
-    queue_t lowest;
-    logic   upper_found;
-    upper = '0;
-    lowest = '0;
-    upper_found = 1'b0;
-    for (int i = NumQueues - 1; i >= 0; i--) begin
-      if (req[i]) begin
-        lowest = queue_t'(i);
-        if (i > int'(ptr)) begin
-          upper = queue_t'(i);
-          upper_found = 1'b1;
-        end
-      end
+    logic [NumQueues-1:0] upper;
+    for (int i = 0; i < NumQueues; i++) begin
+      upper[i] = req[i] && i > int'(ptr);
     end
-    return upper_found ? upper : lowest;
+    return (|upper) ? lowest_queue(upper) : lowest_queue(req);
   endfunction
 
   // Run and the unlink in flight
@@ -57,11 +62,11 @@ module utm_pushout
   logic requested;
   logic answered;
   logic credited;
-  logic victim_live;
+  logic decided;
 
   // Victim offered last, with what it is expected to return
   queue_t victim_queue;
-  logic [NumQueues-1:0] victim_select;
+  logic [NumQueues-1:0] stage_empties;
   class_t victim_class;
   cell_t victim_cell;
   pkt_cells_t victim_cells;
@@ -90,51 +95,43 @@ module utm_pushout
 
   // A speculative unlink takes effect only if its run starts now
   assign unlink.confirm = !speculative || po.start;
-  assign victim_live = staging && unlink.confirm;
 
   // Class view after the victim in flight. In its descriptor cycle we take it
   // as accepted, emptying its queue if it holds one packet, and in its answer
   // cycle we stand in for the credit that admission applies at the end of it.
+  // A speculative victim is taken as accepted too, whether confirmed or not,
+  // to keep the start off this path. The candidate of that cycle is used only
+  // by its run.
   excess_t excess_now[NumClasses];
   logic [NumQueues-1:0] nonempty_view;
   logic [NumQueues-1:0] class_queues[NumClasses];
   logic [NumClasses-1:0] positive;
   queue_t class_next[NumClasses];
-  queue_t stored_next[NumClasses];
-  queue_t victim_next;
   logic adjust;
+  logic [NumClasses-1:0] victim_here;
   logic [NumClasses-1:0] class_mask;
 
-  assign adjust = victim_live || credited;
+  assign adjust = staging || credited;
 
   // Between arrivals we look at every class, because the classes of the next
   // arrival are not known when its speculative candidate is chosen. The lowest
   // class of all, if the arrival may evict from it, is also the lowest of its own.
-  assign class_mask = (po.decide || po.start || run) ? po.victim_classes : '1;
+  assign class_mask = (po.decide || decided || run) ? po.victim_classes : '1;
 
-  // The search from the victim's queue runs once, for its class alone, and the
-  // adjustment picks between it and the stored pointer's search at the end.
+  // The victim's class searches from the victim's queue, picked from registers
+  // ahead of the search, so the adjustment adds nothing behind it.
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
-      nonempty_view[q] = (victim_live && victim_select[q]) ? (qstate.pkt_count[q] > count_t'(1)) :
-          qstate.nonempty[q];
+      nonempty_view[q] = qstate.nonempty[q] && !stage_empties[q];
     end
     for (int k = 0; k < NumClasses; k++) begin
+      victim_here[k] = adjust && victim_class == class_t'(k);
       for (int q = 0; q < NumQueues; q++) begin
         class_queues[k][q] = nonempty_view[q] && cls.queue_class[q] == class_t'(k);
       end
-      stored_next[k] = next_queue(class_queues[k], last_queue[k]);
-    end
-    victim_next = next_queue(class_queues[victim_class], victim_queue);
-
-    for (int k = 0; k < NumClasses; k++) begin
-      excess_now[k] = po.excess[k];
-      class_next[k] = stored_next[k];
-      if (adjust && victim_class == class_t'(k)) begin
-        excess_now[k] = excess_after;
-        class_next[k] = victim_next;
-      end
-      positive[k] = class_mask[k] && (|class_queues[k]) && excess_now[k] > 0;
+      class_next[k] = next_queue(class_queues[k], victim_here[k] ? victim_queue : last_queue[k]);
+      excess_now[k] = victim_here[k] ? excess_after : po.excess[k];
+      positive[k]   = class_mask[k] && (|class_queues[k]) && excess_now[k] > 0;
     end
   end
 
@@ -153,13 +150,17 @@ module utm_pushout
     end
   end
 
+  // A run's offer that waits keeps its candidate, so the queue goes to qmgr
+  // straight from this register, with no select in front of its fanout.
+  logic candidate_hold;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       candidate_found  <= 1'b0;
       candidate_class  <= '0;
       candidate_queue  <= '0;
       candidate_excess <= '0;
-    end else begin
+    end else if (!candidate_hold) begin
       candidate_found  <= found_next;
       candidate_class  <= class_pick;
       candidate_queue  <= class_next[class_pick];
@@ -215,8 +216,9 @@ module utm_pushout
   logic offer_run;
   logic run_may_offer;
 
-  assign candidate_ready = candidate_found && po.victim_classes[candidate_class] &&
-      qstate.nonempty[candidate_queue] && splice_room;
+  // A pop may have emptied the candidate's queue since it was chosen. We offer
+  // it anyway, to keep the queue state off the request, and qmgr refuses it.
+  assign candidate_ready = candidate_found && po.victim_classes[candidate_class] && splice_room;
 
   // A run offers when it starts with nothing in flight, in every cycle after
   // that until a victim is taken, and in the answer of a victim that is not enough.
@@ -225,8 +227,9 @@ module utm_pushout
   assign offer_speculative = po.decide && !run && (!outstanding || answered) && candidate_ready;
 
   assign unlink.valid = offer_run || offer_speculative;
-  assign unlink.queue = requested ? victim_queue : candidate_queue;
+  assign unlink.queue = candidate_queue;
   assign unlink.victim = requested ? victim_cell : qstate.tail[candidate_queue];
+  assign candidate_hold = offer_run && !unlink.ready;
 
   // What the offered victim returns, whole cells and the round-up bit kept
   // apart so each sum takes the round-up as an operand
@@ -253,7 +256,8 @@ module utm_pushout
       speculative <= 1'b0;
       requested <= 1'b0;
       victim_queue <= '0;
-      victim_select <= '0;
+      stage_empties <= '0;
+      decided <= 1'b0;
       victim_class <= '0;
       victim_cell <= '0;
       victim_cells <= '0;
@@ -275,6 +279,11 @@ module utm_pushout
 
       outstanding <= (unlink.valid && unlink.ready) || (outstanding && !unlink.done);
       staging <= unlink.valid && unlink.ready;
+      for (int q = 0; q < NumQueues; q++) begin
+        stage_empties[q] <= unlink.valid && unlink.ready && candidate_queue == queue_t'(q) &&
+            qstate.pkt_count[q] == count_t'(1);
+      end
+      decided   <= po.decide;
       requested <= offer_run && !unlink.ready;
       if (unlink.valid && unlink.ready) begin
         speculative <= offer_speculative;
@@ -282,7 +291,6 @@ module utm_pushout
 
       if (unlink.valid && !requested) begin
         victim_queue       <= candidate_queue;
-        victim_select      <= NumQueues'(1) << candidate_queue;
         victim_class       <= candidate_class;
         victim_cell        <= qstate.tail[candidate_queue];
         victim_cells       <= pkt_cells_t'(offer_whole + offer_part);

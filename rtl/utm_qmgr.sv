@@ -49,6 +49,7 @@ module utm_qmgr
   len_t                       tail_length             [NumQueues];
   count_t                     pkt_count               [NumQueues];
   count_t                     cell_count              [NumQueues];
+  logic       [NumQueues-1:0] nonempty;
 
   // Arbitration
   logic                       busy;
@@ -181,7 +182,7 @@ module utm_qmgr
   end
 
   // Link writes
-  assign link_into_empty = (pkt_count[link_queue] == '0);
+  assign link_into_empty = !nonempty[link_queue];
   assign link_cells = cells_of(qlink.length);
 
   always_comb begin
@@ -218,7 +219,7 @@ module utm_qmgr
   // pick one with the pop's result in the next cycle.
   assign unlink_after_pop = stage_valid && !stage_unlink && (stage_queue == unlink_queue);
   assign unlink_tail_match = tail[unlink_queue] == unlink.victim;
-  assign unlink_accept = (pkt_count[unlink_queue] != '0) && unlink_tail_match;
+  assign unlink_accept = nonempty[unlink_queue] && unlink_tail_match;
   assign unlink_accept_after_pop = (pkt_count[unlink_queue] > count_t'(1)) && unlink_tail_match;
 
   // The read is issued before any check, and a refused operation ignores its data
@@ -248,7 +249,7 @@ module utm_qmgr
       stage_first <= read_addr;
       stage_length <= read_pick_pop ? head_length[pop_queue] : tail_length[unlink_queue];
       stage_cells <= read_pick_pop ? pop_cells : cells_of(tail_length[unlink_queue]);
-      stage_allowed_alone <= read_pick_pop ? (pkt_count[pop_queue] != '0) : unlink_accept;
+      stage_allowed_alone <= read_pick_pop ? nonempty[pop_queue] : unlink_accept;
       stage_allowed_after_pop <= unlink_accept_after_pop;
       stage_single_alone      <= read_pick_pop ? (pkt_count[pop_queue] == count_t'(1)) :
                                                  (pkt_count[unlink_queue] == count_t'(1));
@@ -291,8 +292,9 @@ module utm_qmgr
         tail_length[q] <= '0;
         pkt_count[q]   <= '0;
         cell_count[q]  <= '0;
+        nonempty[q]    <= 1'b0;
       end else if (link_here) begin
-        if (pkt_count[q] == '0) begin
+        if (!nonempty[q]) begin
           head[q]        <= qlink.first;
           head_length[q] <= qlink.length;
         end
@@ -300,6 +302,7 @@ module utm_qmgr
         tail_length[q] <= qlink.length;
         pkt_count[q]   <= pkt_count[q] + 1'b1;
         cell_count[q]  <= cell_count[q] + count_t'(link_cells);
+        nonempty[q]    <= 1'b1;
       end else if (remove_here) begin
         if (!stage_single && !stage_unlink) begin
           head[q]        <= read_desc.next;
@@ -311,6 +314,7 @@ module utm_qmgr
         end
         pkt_count[q]  <= pkt_count[q] - 1'b1;
         cell_count[q] <= cell_count[q] - count_t'(stage_cells);
+        nonempty[q]   <= !stage_single;
       end
     end
   end
@@ -365,7 +369,7 @@ module utm_qmgr
 
   // Published queue state
   for (genvar q = 0; q < NumQueues; q++) begin : g_publish
-    assign qstate.nonempty[q] = (pkt_count[q] != '0);
+    assign qstate.nonempty[q] = nonempty[q];
     assign qstate.head[q] = head[q];
     assign qstate.head_length[q] = head_length[q];
     assign qstate.tail[q] = tail[q];

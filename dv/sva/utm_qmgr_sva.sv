@@ -2,52 +2,51 @@
 module utm_qmgr_sva
   import utm_pkg::*;
 #(
-    parameter int unsigned WriteDepth = 4,
-    parameter int unsigned WriteCountWidth = 3
+    parameter int unsigned WriteDepth = 4
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         link_valid,
-    input logic                         link_ready,
-    input queue_t                       link_queue,
-    input cell_t                        link_first,
-    input cell_t                        link_last,
-    input len_t                         link_length,
-    input logic                         pop_valid,
-    input logic                         pop_ready,
-    input queue_t                       pop_queue,
-    input logic                         pop_done,
-    input logic                         pop_accepted,
-    input logic                         unlink_valid,
-    input logic                         unlink_ready,
-    input queue_t                       unlink_queue,
-    input cell_t                        unlink_victim,
-    input logic                         unlink_done,
-    input logic                         unlink_accepted,
-    input logic                         pkt_valid,
-    input class_t                       queue_class      [NumQueues],
-    input logic   [     NumClasses-1:0] link_hold,
-    input logic   [      NumQueues-1:0] nonempty,
-    input cell_t                        head             [NumQueues],
-    input len_t                         head_length      [NumQueues],
-    input cell_t                        tail             [NumQueues],
-    input len_t                         tail_length      [NumQueues],
-    input count_t                       pkt_count        [NumQueues],
-    input count_t                       cell_count       [NumQueues],
-    input logic                         link_strobe,
-    input logic                         pop_strobe,
-    input logic                         unlink_strobe,
-    input logic   [                1:0] reading_valid,
-    input logic                         released,
-    input logic   [WriteCountWidth-1:0] write_count,
-    input logic                         unlink_confirm,
-    input logic                         walk_guard,
-    input queue_t                       walk_queue,
-    input logic                         stage_valid,
-    input logic                         stage_unlink,
-    input logic                         stage_allowed,
-    input queue_t                       stage_queue,
-    input logic                         stage_unlink_done
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    link_valid,
+    input logic                    link_ready,
+    input queue_t                  link_queue,
+    input cell_t                   link_first,
+    input cell_t                   link_last,
+    input len_t                    link_length,
+    input logic                    pop_valid,
+    input logic                    pop_ready,
+    input queue_t                  pop_queue,
+    input logic                    pop_done,
+    input logic                    pop_accepted,
+    input logic                    unlink_valid,
+    input logic                    unlink_ready,
+    input queue_t                  unlink_queue,
+    input cell_t                   unlink_victim,
+    input logic                    unlink_done,
+    input logic                    unlink_accepted,
+    input logic                    pkt_valid,
+    input class_t                  queue_class      [NumQueues],
+    input logic   [NumClasses-1:0] link_hold,
+    input logic   [ NumQueues-1:0] nonempty,
+    input cell_t                   head             [NumQueues],
+    input len_t                    head_length      [NumQueues],
+    input cell_t                   tail             [NumQueues],
+    input len_t                    tail_length      [NumQueues],
+    input count_t                  pkt_count        [NumQueues],
+    input count_t                  cell_count       [NumQueues],
+    input logic                    link_strobe,
+    input logic                    pop_strobe,
+    input logic                    unlink_strobe,
+    input logic   [           1:0] reading_valid,
+    input logic                    released,
+    input logic   [WriteDepth-1:0] write_valid,
+    input logic                    unlink_confirm,
+    input logic                    walk_guard,
+    input queue_t                  walk_queue,
+    input logic                    stage_valid,
+    input logic                    stage_unlink,
+    input logic                    stage_allowed,
+    input queue_t                  stage_queue,
+    input logic                    stage_unlink_done
 );
 
   logic link_taken;
@@ -130,9 +129,12 @@ module utm_qmgr_sva
   ))
   else $error("packet handed to dequeue with both reading marks in use");
 
-  // Descriptor write queue
-  assert property (@(posedge clk) disable iff (!rst_n) write_count <= WriteCountWidth'(WriteDepth))
-  else $error("descriptor write queue overflow");
+  // Descriptor write queue, filled from its oldest slot without gaps
+  assert property (@(posedge clk) disable iff (!rst_n) ((write_valid >> 1) & ~write_valid) == '0)
+  else $error("descriptor write queue has a gap");
+
+  assert property (@(posedge clk) disable iff (!rst_n) link_taken |-> !write_valid[WriteDepth-2])
+  else $error("link taken without room for its descriptor writes");
 
   // Queue register invariants
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
@@ -191,8 +193,7 @@ module utm_qmgr_sva
 endmodule
 
 bind utm_qmgr utm_qmgr_sva #(
-    .WriteDepth     (WriteDepth),
-    .WriteCountWidth($clog2(WriteDepth + 1))
+    .WriteDepth(WriteDepth)
 ) u_sva (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -228,7 +229,7 @@ bind utm_qmgr utm_qmgr_sva #(
     .unlink_strobe    (qstate.unlink_done),
     .reading_valid    (qstate.reading_valid),
     .released         (pkt.released),
-    .write_count      (u_wbuf.count),
+    .write_valid      (u_wbuf.entry_valid),
     .unlink_confirm   (unlink.confirm),
     .walk_guard       (cls.walk_guard),
     .walk_queue       (cls.walk_queue),
