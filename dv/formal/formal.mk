@@ -1,22 +1,32 @@
-# Formal proofs at the formal size, one property file per group
-#
-# Every task of every file runs, and a failed, undecided or timed-out task
-# fails its group. Use make -k -j8 formal to run all groups side by side.
+# Formal proofs at the formal size, one make target per task of each property file
 
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_GROUPS := cells order pushout fit progress
-FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_GROUPS))
+FORMAL_JOBS ?= $(JOBS)
+
+# Tasks of a group, read from the [tasks] section of its file
+formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/s/^\([a-z][a-z0-9_]*\).*/\1/p' dv/formal/utm_$(1).sby)
+
+FORMAL_TASKS := $(foreach group,$(FORMAL_GROUPS),$(addprefix $(group)/,$(call formal_tasks,$(group))))
+FORMAL_TARGETS := $(addprefix formal-,$(subst /,-,$(FORMAL_TASKS)))
 
 .PHONY: formal $(FORMAL_TARGETS)
 
-formal: $(FORMAL_TARGETS)
+# Every task runs side by side. A task that fails, times out or is left
+# undecided fails the target, after the table of all results.
+formal:
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -f $(FORMAL_BUILD)/*.result
+	@start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_TARGETS); \
+	  result=$$?; \
+	  printf '%-28s %-34s %-10s %6s\n' task result bound seconds; \
+	  for task in $(subst /,_,$(FORMAL_TASKS)); do \
+	    cat $(FORMAL_BUILD)/$$task.result 2> /dev/null || printf '%-28s %s\n' $$task "NOT RUN"; \
+	  done; \
+	  echo "formal: $$(( $$(date +%s) - start )) seconds"; \
+	  exit $$result
 
-# ABC hangs when TMPDIR is long or TERM is unset or dumb, so both are set here.
 $(FORMAL_TARGETS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
-	+@TMPDIR=/tmp TERM=xterm sby -f --prefix $(FORMAL_BUILD)/$* dv/formal/utm_$*.sby \
-	  > $(FORMAL_BUILD)/$*.log 2>&1; result=$$?; \
-	  for status in $(FORMAL_BUILD)/$*_*/status; do \
-	    echo "$$(basename $$(dirname $$status)): $$(cat $$status)"; \
-	  done; \
-	  exit $$result
+	@dv/formal/run_task.sh $(FORMAL_BUILD) $(subst -, ,$*)

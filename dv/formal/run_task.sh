@@ -1,0 +1,36 @@
+#!/bin/sh
+# Run one task of a property file and write its line of the results table
+# usage: run_task.sh BUILD_DIR GROUP TASK
+set -u
+build=$1
+group=$2
+task=$3
+sby_file=dv/formal/utm_$group.sby
+work=$build/${group}_$task
+
+# The file's own timeout ends the engines. sby can hang after a timeout, so an
+# outer timeout kills it a minute later. ABC hangs when TMPDIR is long or TERM
+# is unset or dumb. MAKEFLAGS is cleared so that sby keeps its own job slots.
+limit=$(sed -n 's/^timeout //p' "$sby_file")
+start=$(date +%s)
+MAKEFLAGS= TMPDIR=/tmp TERM=xterm timeout -k 10 $((limit + 60)) \
+  sby -f --prefix "$build/$group" "$sby_file" "$task" > "$work.log" 2>&1
+result=$?
+seconds=$(($(date +%s) - start))
+
+# Status, bound and the step of an expected failure
+status=$(cut -d' ' -f1 "$work/status" 2> /dev/null)
+if grep -q '^mode prove' "$work/config.sby" 2> /dev/null; then
+  bound=unbounded
+else
+  bound=$(sed -n 's/^depth /depth-/p' "$work/config.sby" 2> /dev/null)
+fi
+if grep -q '^expect fail' "$work/config.sby" 2> /dev/null; then
+  step=$(grep -o 'failed assertion .* step [0-9]*' "$work/logfile.txt" | sed 's/.* step //' | head -n 1)
+  status="$status(expected, step ${step:-?})"
+fi
+if [ $result -ne 0 ]; then
+  status="${status:-NO STATUS} (rc $result)"
+fi
+printf '%-28s %-34s %-10s %6s\n' "${group}_$task" "$status" "${bound:-?}" "$seconds" | tee "$work.result"
+exit $result
