@@ -10,6 +10,7 @@ utm_env_pushout.sv
 utm_env_deq.sv
 utm_env_ingress.sv
 utm_env_writer.sv
+utm_env_qmgr.sv
 +incdir+.
 utm_ghost_pkg.sv
 utm_ghost_cells.sv

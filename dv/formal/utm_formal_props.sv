@@ -233,18 +233,134 @@ module utm_formal_props
   assert property (@(posedge clk) (!rst_n || !(seen_refusal && seen_run_admit)));
   reach_progress :
   assert property (@(posedge clk) (!rst_n || !(seen_low_wait && seen_audio_wait)));
+  reach_queue_bound :
+  assert property (@(posedge clk) (!rst_n || (queue_at_bound == '0)));
 `endif
 
 `ifdef UTM_FORMAL_PROGRESS
-  // Progress: with audio shaped, every eligible class is served within a bound
-  always_comb begin
-    assume (audio_shaped);
-  end
-
+  // Progress: every backlogged queue and, with audio shaped, every eligible class within its bound
+  progress_queue :
+  assert property (@(posedge clk) (!rst_n || (queue_late == '0)));
   progress_low_class :
   assert property (@(posedge clk) (!rst_n || !audio_shaped || (waited[0] <= 4'(LowClassWait))));
   progress_audio :
   assert property (@(posedge clk) (!rst_n || !audio_shaped || (waited[Audio] <= 4'(AudioWait))));
+
+`ifdef UTM_FORMAL_FREE_QMGR
+  // Lemmas for the induction of progress_queue, on the scheduler's registers
+  // and the queue manager stand-in. A queue's wait plus what is still owed
+  // before its turn stays within its bound: ceil(d / 64) packets for every
+  // other queue of its class with a positive deficit d, and ceil((1 - d) / Q)
+  // credit rounds for the queue itself while its deficit d is not positive,
+  // each round worth the bound's sum over the other queues.
+  localparam int unsigned DeficitWidth = QuantumWidth + 2;
+  localparam logic [1:0] SchedIdle = 2'd0;
+  localparam logic [1:0] SchedOutcome = 2'd2;
+
+  typedef logic signed [DeficitWidth-1:0] deficit_t;
+  typedef logic [LenWidth:0] span_t;
+  typedef logic [QueueWaitWidth+2:0] owed_t;
+
+  deficit_t deficit[NumQueues];
+  logic [NumQueues-1:0] positive;
+  logic [NumQueues-1:0] deficit_in_range;
+  logic [QuantumWidth-6:0] sends_left[NumQueues];
+  span_t quantum_upto_max[NumQueues];
+  span_t rounds_left[NumQueues];
+  owed_t owed[NumQueues];
+  logic [NumQueues-1:0] owed_in_bound;
+  logic in_flight_ok;
+  logic picks_ok;
+  logic head_lengths_ok;
+  logic blocked_ok;
+
+  assign deficit = u_sched.u_queues.deficit;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      positive[q] = deficit[q] > 0;
+      deficit_in_range[q] = (deficit[q] <= deficit_t'({2'b00, cfg.queue_quantum[q]})) &&
+          (deficit[q] >= deficit_t'(1 - int'(MaxLenBytes)));
+      sends_left[q] = positive[q] ? (QuantumWidth - 5)'((deficit[q] + 63) >>> 6) : '0;
+      quantum_upto_max[q] = (cfg.queue_quantum[q] >= QuantumWidth'(MaxLenBytes)) ?
+          span_t'(MaxLenBytes) : span_t'(cfg.queue_quantum[q]);
+      rounds_left[q] = (positive[q] || (quantum_upto_max[q] == '0)) ? '0 :
+          (span_t'(1 - deficit[q]) + quantum_upto_max[q] - 1'b1) / quantum_upto_max[q];
+    end
+    for (int q = 0; q < NumQueues; q++) begin
+      owed[q] = owed_t'(queue_waited[q]) + owed_t'(rounds_left[q] * u_ghost_progress.others[q]);
+      for (int j = 0; j < NumQueues; j++) begin
+        if ((j != q) && (cls.queue_class[j] == cls.queue_class[q])) begin
+          owed[q] += owed_t'(sends_left[j]);
+        end
+      end
+      owed_in_bound[q] = !queue_bounded[q] || (owed[q] <= owed_t'(queue_bound[q]));
+    end
+  end
+
+  // A pop in flight is of a positive queue with a legal length, and the
+  // stand-in answers for the queue the scheduler chose
+  always_comb begin
+    in_flight_ok = pkt.valid == (pop.done && pop.accepted);
+    if (u_sched.state != SchedIdle) begin
+      in_flight_ok &= positive[u_sched.chosen_queue] &&
+          (u_sched.chosen_class == cls.queue_class[u_sched.chosen_queue]);
+    end
+    if (u_sched.state == SchedOutcome) begin
+      in_flight_ok &= (u_sched.chosen_length >= len_t'(MinLenBytes)) &&
+          (u_sched.chosen_length <= len_t'(MaxLenBytes)) &&
+          (u_ghost_progress.granted_queue == u_sched.chosen_queue) &&
+          ((u_qmgr.stage_valid && u_qmgr.stage_pop) != pop.done) &&
+          (!(u_qmgr.stage_valid && u_qmgr.stage_pop) || (u_qmgr.stage_queue == u_sched.chosen_queue)) &&
+          (!pop.done || ((pkt.desc.queue == u_sched.chosen_queue) &&
+           (pkt.desc.klass == cls.queue_class[pkt.desc.queue])));
+    end else begin
+      in_flight_ok &= !(u_qmgr.stage_valid && u_qmgr.stage_pop) && !pop.done;
+    end
+  end
+
+  // Registered picks name positive queues of their class once the settle
+  // time after a pop outcome has run down
+  always_comb begin
+    picks_ok = 1'b1;
+    for (int k = 0; k < NumClasses; k++) begin
+      if ((u_sched.settle <= 2'd1) && u_sched.u_queues.class_ready[k]) begin
+        picks_ok &= positive[u_sched.u_queues.class_pick[k]] &&
+            (cls.queue_class[u_sched.u_queues.class_pick[k]] == class_t'(k));
+      end
+    end
+    if ((u_sched.settle == '0) && u_sched.ready_valid) begin
+      picks_ok &= positive[u_sched.ready_queue] &&
+          (cls.queue_class[u_sched.ready_queue] == u_sched.ready_class);
+    end
+  end
+
+  // Legal head lengths in the stand-in
+  always_comb begin
+    head_lengths_ok = 1'b1;
+    for (int q = 0; q < NumQueues; q++) begin
+      head_lengths_ok &= (qstate.head_length[q] >= len_t'(MinLenBytes)) &&
+          (qstate.head_length[q] <= len_t'(MaxLenBytes));
+    end
+  end
+
+  // Refused queue sits out with a positive deficit and no wait
+  assign blocked_ok = !u_sched.blocked || ((u_sched.state != SchedOutcome) &&
+      positive[u_sched.blocked_queue] && (queue_waited[u_sched.blocked_queue] == '0));
+
+  // The lemmas are immediate, so that an induction step assumes them in the
+  // cycle it starts from rather than one cycle later.
+  always_comb begin
+    if (rst_n) begin
+      lemma_deficit_range : assert (deficit_in_range == '1);
+      lemma_in_flight : assert (in_flight_ok);
+      lemma_blocked : assert (blocked_ok);
+      lemma_picks : assert (picks_ok);
+      lemma_head_lengths : assert (head_lengths_ok);
+      lemma_owed : assert (owed_in_bound == '1);
+    end
+  end
+`endif
 `endif
 
 endmodule

@@ -55,7 +55,15 @@ module utm_formal_top
     input queue_t                       writer_queue,
     input len_t                         writer_length,
     input logic        [           2:0] splice_ready,
-    input cell_t                        link_next
+    input cell_t                        link_next,
+    input logic                         queue_link,
+    input queue_t                       queue_link_queue,
+    input len_t                         queue_link_length,
+    input logic                         queue_evict,
+    input queue_t                       queue_evict_queue,
+    input logic                         queue_grant,
+    input logic                         queue_refuse,
+    input len_t                         queue_next_length
 );
 
   // Outputs are kept inside, so the data path drops out of the model.
@@ -179,7 +187,12 @@ module utm_formal_top
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
       cfg.shadow_map[q] = (rst_n && committed) ? any_map[q] : class_t'(q >> 1);
+`ifdef UTM_FORMAL_QUANTUM
+      // One constant quantum for every queue, so the bound's divisions fold away
+      cfg.queue_quantum[q] = QuantumWidth'(`UTM_FORMAL_QUANTUM);
+`else
       cfg.queue_quantum[q] = any_queue_quantum[q];
+`endif
     end
     for (int k = 0; k < NumClasses; k++) begin
       cfg.class_sched[k] = any_class_sched[k];
@@ -305,6 +318,26 @@ module utm_formal_top
   );
 `endif
 
+`ifdef UTM_FORMAL_FREE_QMGR
+  utm_env_qmgr u_qmgr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .link       (queue_link),
+      .link_queue (queue_link_queue),
+      .link_length(queue_link_length),
+      .evict      (queue_evict),
+      .evict_queue(queue_evict_queue),
+      .grant      (queue_grant),
+      .refuse     (queue_refuse),
+      .next_length(queue_next_length),
+      .qlink      (qlink),
+      .pop        (pop),
+      .unlink     (unlink),
+      .pkt        (pkt),
+      .cls        (cls),
+      .qstate     (qstate)
+  );
+`else
   utm_qmgr u_qmgr (
       .clk   (clk),
       .rst_n (rst_n),
@@ -315,6 +348,7 @@ module utm_formal_top
       .cls   (cls.user),
       .qstate(qstate.qmgr)
   );
+`endif
 
 `ifdef UTM_FORMAL_FREE_ADMIT
   utm_env_admit u_admit (

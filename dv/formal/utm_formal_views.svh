@@ -131,17 +131,24 @@
       .pushout_mode(pushout_mode)
   );
   logic [3:0] waited[NumClasses];
+  queue_wait_t queue_waited[NumQueues];
+  queue_wait_t queue_bound[NumQueues];
+  logic [NumQueues-1:0] queue_bounded;
 
   utm_ghost_progress u_ghost_progress (
       .clk          (clk),
       .rst_n        (rst_n),
+      .pop          (pop),
       .pkt          (pkt),
       .qstate       (qstate),
       .cls          (cls),
       .cfg          (cfg),
       .pause_rx     (pause_rx),
       .m_axis_tready(m_axis_tready),
-      .waited       (waited)
+      .waited       (waited),
+      .queue_waited (queue_waited),
+      .queue_bound  (queue_bound),
+      .queue_bounded(queue_bounded)
   );
 
   // Audio is the top class. Shaped to at most a quarter byte per cycle with a
@@ -160,6 +167,18 @@
   assign audio_shaped = cfg.class_sched[Audio].strict && cfg.class_sched[Audio].shaped &&
       (cfg.class_sched[Audio].rate <= RateWidth'(AudioRateMax)) &&
       (cfg.class_sched[Audio].burst <= BurstWidth'(AudioBurstMax));
+
+  // Backlogged queues passed more often than their bound
+  logic [NumQueues-1:0] queue_late;
+  logic [NumQueues-1:0] queue_at_bound;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      queue_late[q] = queue_bounded[q] && (queue_waited[q] > queue_bound[q]);
+      queue_at_bound[q] = queue_bounded[q] && (queue_bound[q] != '0) &&
+          (queue_waited[q] == queue_bound[q]);
+    end
+  end
 
   // Event decodes
   logic   take;

@@ -16,6 +16,10 @@ package utm_ghost_pkg;
   localparam int unsigned PoolWidth = CountWidth + $clog2(NumClasses) + 3;
   typedef logic signed [PoolWidth-1:0] pool_t;
 
+  // Wide enough for the queue progress bound with every quantum at one byte
+  localparam int unsigned QueueWaitWidth = $clog2((MaxLenBytes + 1) * (NumQueues - 1) * 1024 + 2);
+  typedef logic [QueueWaitWidth-1:0] queue_wait_t;
+
   function automatic pool_t max_pool(pool_t a, pool_t b);
     return (a > b) ? a : b;
   endfunction

@@ -1,18 +1,23 @@
-// Ghost shapers and the decisions every eligible class has waited through
+// Ghost shapers and the decisions every eligible class and backlogged queue has waited through
 module utm_ghost_progress
   import utm_pkg::*;
+  import utm_ghost_pkg::*;
 #(
     parameter int unsigned WaitWidth = 4
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
+           utm_pop_if                     pop,
            utm_pkt_if                     pkt,
            utm_qstate_if                  qstate,
            utm_class_if                   cls,
            utm_cfg_if                     cfg,
     input  logic         [PauseWidth-1:0] pause_rx,
     input  logic                          m_axis_tready,
-    output logic         [ WaitWidth-1:0] waited       [NumClasses]
+    output logic         [ WaitWidth-1:0] waited       [NumClasses],
+    output queue_wait_t                   queue_waited [ NumQueues],
+    output queue_wait_t                   queue_bound  [ NumQueues],
+    output logic         [ NumQueues-1:0] queue_bounded
 );
 
   logic [NumClasses-1:0] backlog;
@@ -83,6 +88,77 @@ module utm_ghost_progress
         waited[k] <= '0;
       end else if (pkt.valid && (waited[k] != '1)) begin
         waited[k] <= waited[k] + 1'b1;
+      end
+    end
+  end
+
+  // Queue bound: N(q) of the specification less one, that is (ceil(L / Q_q) + 1)
+  // times the sum of ceil(Q_j / 64) over the other queues j of the class. It
+  // applies while the map and the quanta hold still and no quantum of the
+  // class is zero.
+  localparam int unsigned RoundWidth = LenWidth + 1;
+  localparam int unsigned ShareWidth = $clog2((NumQueues - 1) * 1024 + 1);
+
+  typedef logic [LenWidth:0] span_t;
+
+  class_t last_class[NumQueues];
+  logic [QuantumWidth-1:0] last_quantum[NumQueues];
+  logic steady;
+  queue_t granted_queue;
+  logic refused;
+  span_t quantum_upto_max[NumQueues];
+  logic [RoundWidth-1:0] rounds[NumQueues];
+  logic [ShareWidth-1:0] others[NumQueues];
+
+  always_ff @(posedge clk) begin
+    last_class   <= cls.queue_class;
+    last_quantum <= cfg.queue_quantum;
+  end
+
+  always_comb begin
+    steady = 1'b1;
+    for (int q = 0; q < NumQueues; q++) begin
+      steady &= (last_class[q] == cls.queue_class[q]) && (last_quantum[q] == cfg.queue_quantum[q]);
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      // ceil(L / Q) is one for any quantum of L or more, so the divider stays narrow.
+      quantum_upto_max[q] = (cfg.queue_quantum[q] >= QuantumWidth'(MaxLenBytes)) ?
+          span_t'(MaxLenBytes) : span_t'(cfg.queue_quantum[q]);
+      rounds[q] = (quantum_upto_max[q] == '0) ? '0 :
+          RoundWidth'((span_t'(MaxLenBytes) + quantum_upto_max[q] - 1'b1) / quantum_upto_max[q]) + 1'b1;
+      others[q] = '0;
+      queue_bounded[q] = (cfg.queue_quantum[q] != '0);
+      for (int j = 0; j < NumQueues; j++) begin
+        if ((j != q) && (cls.queue_class[j] == cls.queue_class[q])) begin
+          others[q] += ShareWidth'((cfg.queue_quantum[j] + 63) >> 6);
+          queue_bounded[q] &= (cfg.queue_quantum[j] != '0);
+        end
+      end
+      queue_bound[q] = QueueWaitWidth'(rounds[q] * others[q]);
+    end
+  end
+
+  // A refused pop is no decision. The wait of the refused queue starts over,
+  // because it sits out the next credit round.
+  always_ff @(posedge clk) begin
+    if (pop.valid && pop.ready) begin
+      granted_queue <= pop.queue;
+    end
+  end
+
+  assign refused = pop.done && !pop.accepted;
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NumQueues; q++) begin
+      if (!rst_n || !steady || !qstate.nonempty[q] ||
+          (pkt.valid && (pkt.desc.queue == queue_t'(q))) ||
+          (refused && (granted_queue == queue_t'(q)))) begin
+        queue_waited[q] <= '0;
+      end else if (pkt.valid && (pkt.desc.klass == cls.queue_class[q]) && (queue_waited[q] != '1)) begin
+        queue_waited[q] <= queue_waited[q] + 1'b1;
       end
     end
   end

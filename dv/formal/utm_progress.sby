@@ -1,30 +1,48 @@
-# With audio shaped, every eligible class is served within its bound: make formal runs every task
+# Every backlogged queue and, with audio shaped, every eligible class is served within its bound: make formal runs every task
 [tasks]
-bound
-reach
+queue_64 unit quantum_64 queue
+queue_2048 unit quantum_2048 queue
+reach_queue unit
+bound system
+reach system
 
 [options]
-mode bmc
+queue: mode prove
+queue: depth 3
+~queue: mode bmc
+reach_queue: depth 24
+reach_queue: expect fail
 bound: depth 32
 reach: depth 30
 reach: expect fail
-timeout 840
+timeout 600
 
 [engines]
-abc bmc3
+queue: smtbmc bitwuzla
+~queue: abc bmc3
 
 [script]
-read_slang -DUTM_SMALL -DUTM_FORMAL_PROGRESS -DUTM_FORMAL_REACH -DUTM_FORMAL_PACKET_SOURCE -DUTM_FORMAL_FREE_ADMIT -F dv/formal/utm_formal.f --top utm_formal_top
+# The unit tasks run the scheduler against a free queue manager and prove the
+# queue bound by induction, with every queue quantum set to one value.
+quantum_64: read_slang -DUTM_FORMAL_QUANTUM=64 -DUTM_SMALL -DUTM_FORMAL_PROGRESS -DUTM_FORMAL_REACH -DUTM_FORMAL_PACKET_SOURCE -DUTM_FORMAL_FREE_ADMIT -DUTM_FORMAL_FREE_DEQ -DUTM_FORMAL_FREE_QMGR -F dv/formal/utm_formal.f --top utm_formal_top
+quantum_2048: read_slang -DUTM_FORMAL_QUANTUM=2048 -DUTM_SMALL -DUTM_FORMAL_PROGRESS -DUTM_FORMAL_REACH -DUTM_FORMAL_PACKET_SOURCE -DUTM_FORMAL_FREE_ADMIT -DUTM_FORMAL_FREE_DEQ -DUTM_FORMAL_FREE_QMGR -F dv/formal/utm_formal.f --top utm_formal_top
+reach_queue: read_slang -DUTM_SMALL -DUTM_FORMAL_PROGRESS -DUTM_FORMAL_REACH -DUTM_FORMAL_PACKET_SOURCE -DUTM_FORMAL_FREE_ADMIT -DUTM_FORMAL_FREE_DEQ -DUTM_FORMAL_FREE_QMGR -F dv/formal/utm_formal.f --top utm_formal_top
+system: read_slang -DUTM_SMALL -DUTM_FORMAL_PROGRESS -DUTM_FORMAL_REACH -DUTM_FORMAL_PACKET_SOURCE -DUTM_FORMAL_FREE_ADMIT -F dv/formal/utm_formal.f --top utm_formal_top
 prep -top utm_formal_top
 # Memories are mapped here so that reads past the end of a short FIFO get
 # witness names, and bracketed names are hidden so that traces replay.
 memory_map -formal
 rename -hide w:*\[*\]
 opt_clean
+queue: chformal -assert -remove t:$check c:u_props.progress_queue c:u_props.lemma_* %u %d
+reach_queue: chformal -assert -remove t:$check c:u_props.reach_queue_bound %d
 bound: chformal -assert -remove c:u_props.reach_*
 reach: chformal -assert -remove t:$check c:u_props.reach_progress %d
 # Each task must keep exactly the assertions it names
-bound: select -assert-count 2 c:u_props.progress_*
+queue: select -assert-count 1 c:u_props.progress_*
+queue: select -assert-count 6 c:u_props.lemma_*
+reach_queue: select -assert-count 1 c:u_props.reach_*
+bound: select -assert-count 3 c:u_props.progress_*
 reach: select -assert-count 1 c:u_props.reach_*
 
 [files]

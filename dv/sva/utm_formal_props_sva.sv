@@ -135,7 +135,9 @@ module utm_formal_props_sva
   fit_counts_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) counts_bounded);
 
-  // Progress: with audio shaped, every eligible class is served within a bound
+  // Progress: every backlogged queue and, with audio shaped, every eligible class within its bound
+  progress_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_late == '0));
   progress_low_class :
   assert property (@(posedge clk) disable iff (!rst_n)
       audio_shaped |-> (waited[0] <= 4'(LowClassWait)));
@@ -209,6 +211,8 @@ module utm_formal_props_sva
   cover property (@(posedge clk) disable iff (!rst_n) seen_refusal && seen_run_admit);
   reach_progress :
   cover property (@(posedge clk) disable iff (!rst_n) seen_low_wait && seen_audio_wait);
+  reach_queue_bound :
+  cover property (@(posedge clk) disable iff (!rst_n) (queue_at_bound != '0));
 
 endmodule
 
