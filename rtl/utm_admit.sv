@@ -1,11 +1,12 @@
 // Per-class pools, admission decisions, pause and the ingress side of COMMIT
 //
-// We keep O, I, O - R, O - R - H and I - R of every class as registers moved by
-// the same deltas, so the sums for F and for every prefix of E can be registered
-// each cycle from sign-selected terms. A request taken in cycle A is decided in
-// A+1 against the state of A, with the one qmgr operation of A folded into E and
-// the credits of A held back, and answered in A+2 or by the last victim of its
-// run. Between arrivals we apply a commit: pools first, then one queue per cycle.
+// We keep O, I, their differences against the pools, max(O, R) and max(I, R) as
+// registers moved by the same deltas, so F and F + E(c) of every class are plain
+// sums of registered terms. A request taken in cycle A is prepared in A (its
+// shared need, F + E of its class and the queue operations not yet in that sum)
+// and decided in A+1, then answered in A+2 or by the last victim of its run, so
+// a one-victim run answers in A+3 and the next request is taken in A+4. Between
+// arrivals we apply a commit: pools first, then one queue per cycle.
 module utm_admit
   import utm_pkg::*;
 (
@@ -22,9 +23,15 @@ module utm_admit
     output logic               [PauseWidth-1:0] pause_tx
 );
 
-  localparam int unsigned SumWidth = CountWidth + 6;
+  // F and F + E lie within one buffer either way of zero, the decision sums
+  // within two, and the dynamic threshold within sixteen.
+  localparam int unsigned SpaceWidth = CountWidth + 1;
+  localparam int unsigned SumWidth = CountWidth + 2;
+  localparam int unsigned LimitWidth = CountWidth + 5;
 
+  typedef logic signed [SpaceWidth-1:0] space_t;
   typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic signed [LimitWidth-1:0] limit_t;
   typedef logic signed [CountWidth:0] excess_t;
   typedef logic signed [CountWidth+1:0] headroom_t;
 
@@ -39,35 +46,30 @@ module utm_admit
     Settle
   } state_e;
 
-  function automatic sum_t positive_part(sum_t value);
-    return value > 0 ? value : '0;
-  endfunction
-
   // Lossy shared limit alpha x max(F, 0), as a shift
-  function automatic sum_t dynamic_limit(sum_t free, logic [AlphaWidth-1:0] code);
-    sum_t base;
+  function automatic limit_t dynamic_limit(space_t free, logic [AlphaWidth-1:0] code);
+    limit_t base;
     int unsigned a;
-    base = positive_part(free);
+    base = (free > 0) ? limit_t'(free) : '0;
     a = (int'(code) > AlphaMax) ? AlphaMax : int'(code);
-    return (a >= AlphaUnity) ? sum_t'(base << (a - AlphaUnity)) : sum_t'(base >>> (AlphaUnity - a));
+    return (a >= AlphaUnity) ? limit_t'(base << (a - AlphaUnity)) :
+        limit_t'(base >>> (AlphaUnity - a));
   endfunction
 
-  state_e state;
-  logic ready;
-  logic applied_recently;
-  queue_t walk_queue;
-  logic [NumQueues-1:0] walk_select;
-
-  // Active configuration
-  class_t queue_class[NumQueues];
-  class_pool_cfg_t pool[NumClasses];
-  logic [NumClasses-1:0] lossless;
-
-  always_comb begin
-    for (int k = 0; k < NumClasses; k++) begin
-      lossless[k] = pool[k].lossless;
+  // max(0, x) - max(0, x + plus - minus). Each case is its own sum of the
+  // operands, so the signs pick a result and no sum waits for another.
+  function automatic sum_t positive_drop(sum_t x, sum_t plus, sum_t minus);
+    sum_t moved;
+    sum_t back;
+    sum_t back_past;
+    moved = x + plus - minus;
+    back = minus - plus;
+    back_past = minus - plus - x;
+    if (x >= 0) begin
+      return (moved >= 0) ? back : x;
     end
-  end
+    return (moved >= 0) ? back_past : '0;
+  endfunction
 
   // Classes a pushout arrival of class c may evict from
   function automatic logic [NumClasses-1:0] lower_classes(class_t c, logic [NumClasses-1:0] ll);
@@ -78,59 +80,156 @@ module utm_admit
     return mask;
   endfunction
 
-  // Class counters
+  // NumCells less the sum of the claims, as carry-save stages of three terms into
+  // two and one carry chain at the end. Synthesis would otherwise add the terms
+  // one after another, which is a chain per term. Each claim enters as its
+  // complement, and the ones that complete the negations join the constant.
+  function automatic space_t space_left(count_t claim[NumClasses]);
+    space_t level[NumClasses+1];
+    space_t next[NumClasses+1];
+    int count;
+    int made;
+    level[0] = space_t'(NumCells + NumClasses);
+    for (int k = 0; k < NumClasses; k++) begin
+      level[k+1] = ~space_t'(claim[k]);
+    end
+    count = NumClasses + 1;
+    for (int stage = 0; stage < NumClasses; stage++) begin
+      if (count > 2) begin
+        made = 0;
+        for (int i = 0; i < NumClasses + 1; i += 3) begin
+          if (i + 2 < count) begin
+            next[made] = level[i] ^ level[i+1] ^ level[i+2];
+            next[made+1] = ((level[i] & level[i+1]) | (level[i] & level[i+2]) |
+                            (level[i+1] & level[i+2])) << 1;
+            made += 2;
+          end else begin
+            for (int j = i; j < count; j++) begin
+              next[made] = level[j];
+              made += 1;
+            end
+          end
+        end
+        level = next;
+        count = made;
+      end
+    end
+    return level[0] + level[1];
+  endfunction
+
+  // One-hot queue number, from the two halves of the number decoded apart so
+  // that no bit drives every line
+  localparam int unsigned LowQueueBits = QueueWidth / 2;
+  localparam int unsigned HighQueueBits = QueueWidth - LowQueueBits;
+
+  function automatic logic [NumQueues-1:0] queue_decode(queue_t q);
+    logic [(1 << LowQueueBits)-1:0] low;
+    logic [(1 << HighQueueBits)-1:0] high;
+    logic [NumQueues-1:0] hit;
+    for (int i = 0; i < (1 << LowQueueBits); i++) begin
+      low[i] = q[LowQueueBits-1:0] == LowQueueBits'(i);
+    end
+    for (int i = 0; i < (1 << HighQueueBits); i++) begin
+      high[i] = q[QueueWidth-1:LowQueueBits] == HighQueueBits'(i);
+    end
+    for (int i = 0; i < NumQueues; i++) begin
+      hit[i] = low[i%(1<<LowQueueBits)] && high[i/(1<<LowQueueBits)];
+    end
+    return hit;
+  endfunction
+
+  state_e state;
+  state_e state_next;
+  logic ready;
+  logic applied_recently;
+
+  // Active configuration
+  class_t queue_class[NumQueues];
+  class_pool_cfg_t pool[NumClasses];
+  logic [NumClasses-1:0] queue_select[NumQueues];
+  logic [NumClasses-1:0] lossless;
+
+  always_comb begin
+    for (int k = 0; k < NumClasses; k++) begin
+      lossless[k] = pool[k].lossless;
+    end
+  end
+
+  // Class counters and their differences against the pools. The claim of a
+  // class on the buffer is max(O, R), with the headroom counted in R for a
+  // lossless class, and what it keeps against an arrival that may evict from it
+  // is max(I, R). What it keeps is taken from copies of I and I - R that see
+  // each link and pop a cycle late, from registered operands, which keeps the
+  // class lookup of the strobes out of those sums.
   count_t occupancy[NumClasses];
   count_t in_flight[NumClasses];
   excess_t excess[NumClasses];
   headroom_t over_headroom[NumClasses];
   excess_t flight_excess[NumClasses];
+  count_t claimed[NumClasses];
+  count_t kept[NumClasses];
+  count_t in_flight_late[NumClasses];
+  excess_t flight_excess_late[NumClasses];
+  count_t reserved[NumClasses];
   count_t pending[NumClasses];
   count_t total;
   count_t pending_total;
   count_t writing;
 
-  // Positive parts of E's terms, registered beside the counters
-  count_t excess_positive[NumClasses];
-  count_t flight_positive[NumClasses];
+  // Request taken
+  logic accept;
+  class_t lookup_class;
+  logic [NumClasses-1:0] lookup_select;
+  logic lookup_pushout;
+  logic [NumClasses-1:0] lookup_lower;
+  logic [NumClasses-1:0] pushout_mode;
 
-  // Registered sums
-  sum_t free_base;
-  sum_t free_space;
-  sum_t evictable[NumClasses];
+  assign accept = adm.req_valid && ready;
+  assign lookup_class = queue_class[adm.req_queue];
 
-  // qmgr operation of the previous cycle, as its change to the I part of E
-  logic fold_valid;
-  class_t fold_class;
-  sum_t fold_before;
-  sum_t fold_after;
+  // The holds of the accept cycle reach the queue manager late in the cycle, so
+  // they come from a one-hot lookup of their own
+  always_comb begin
+    logic [NumQueues-1:0] request_hit;
+    request_hit   = queue_decode(adm.req_queue);
+    lookup_select = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      lookup_select = lookup_select | (request_hit[q] ? queue_select[q] : '0);
+    end
+    for (int k = 0; k < NumClasses; k++) begin
+      pushout_mode[k] = pool[k].pushout && !pool[k].lossless;
+      lookup_lower[k] = !lossless[k] && |(lookup_select & ~((NumClasses'(2) << k) - 1'b1));
+    end
+    lookup_pushout = |(lookup_select & pushout_mode);
+  end
+  assign adm.req_ready = ready;
 
   // Request under decision
   queue_t arrival_queue;
   class_t arrival_user_class;
   class_t arrival_class;
+  logic [NumClasses-1:0] arrival_select;
   pkt_cells_t arrival_cells;
   logic arrival_pushout;
+  logic arrival_lossless;
+  logic [AlphaWidth-1:0] arrival_alpha;
+  logic [NumClasses-1:0] arrival_lower;
+  logic [NumClasses-1:0] arrival_below;
+
+  assign arrival_lower = lower_classes(arrival_class, lossless);
 
   // Decision results
-  logic admit_q;
-  logic lossless_drop_q;
-  logic start_q;
+  logic   decide_admit;
+  logic   decide_run;
+  logic   admit_q;
+  logic   lossless_drop_q;
+  logic   start_q;
   count_t deficit_q;
-  sum_t slack;
-
-  // Request taken
-  logic accept;
-  class_t lookup_class;
-  logic lookup_pushout;
-
-  assign accept = adm.req_valid && ready;
-  assign lookup_class = queue_class[adm.req_queue];
-  assign lookup_pushout = pool[lookup_class].pushout && !pool[lookup_class].lossless;
-  assign adm.req_ready = ready;
+  sum_t   slack;
 
   // Answer
-  logic answer;
-  logic answer_admit;
+  logic   answer;
+  logic   answer_admit;
 
   assign answer = (state == Respond) || (state == Run && po.done);
   assign answer_admit = (state == Run) || admit_q;
@@ -143,29 +242,62 @@ module utm_admit
   assign stat.lossless_drop = answer && lossless_drop_q;
   assign stat.mismatch = answer && arrival_user_class != arrival_class;
 
-  // Credits that arrive while a decision or run is open wait for its answer
-  logic busy;
-  logic hold_credits;
+  // New pools apply once nothing admitted is still being written
+  logic rebase;
 
-  assign busy = (state == Decide) || (state == Respond) || (state == Run);
-  assign hold_credits = accept || (busy && !answer);
+  assign rebase = (state == Drain) && writing == '0;
 
-  // Class of each queue event
-  class_t link_class;
-  class_t pop_class;
+  // Class of each queue event, from a one-hot copy of the map so that the
+  // lookup is a shallow OR in front of the counter sums
+  logic [NumClasses-1:0] link_select;
+  logic [NumClasses-1:0] pop_select;
 
-  assign link_class = queue_class[qstate.link_queue];
-  assign pop_class  = queue_class[qstate.pop_queue];
+  always_comb begin
+    logic [NumQueues-1:0] link_hit;
+    logic [NumQueues-1:0] pop_hit;
+    link_hit = queue_decode(qstate.link_queue);
+    pop_hit = queue_decode(qstate.pop_queue);
+    link_select = '0;
+    pop_select = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      link_select = link_select | (link_hit[q] ? queue_select[q] : '0);
+      pop_select  = pop_select | (pop_hit[q] ? queue_select[q] : '0);
+    end
+    link_select = qstate.link_done ? link_select : '0;
+    pop_select  = qstate.pop_done ? pop_select : '0;
+  end
 
-  // Walk step
-  logic   walk_move;
+  // The same a cycle late
+  logic [NumClasses-1:0] link_select_late;
+  logic [NumClasses-1:0] pop_select_late;
+  pkt_cells_t link_cells_late;
+  pkt_cells_t pop_cells_late;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_select_late <= '0;
+      pop_select_late  <= '0;
+    end else begin
+      link_select_late <= link_select;
+      pop_select_late  <= pop_select;
+    end
+    link_cells_late <= qstate.link_cells;
+    pop_cells_late  <= qstate.pop_cells;
+  end
+
+  // Map walk. A step reads its queue in one cycle and moves the cells and the
+  // class entry at the end of the next, so the reads stay out of the counter sums.
+  queue_t walk_queue;
+  logic [NumQueues-1:0] walk_select;
+  logic walk_guard;
   class_t walk_old;
   class_t walk_new;
   count_t walk_cells;
-  logic   rebase;
+  logic walk_apply;
+  logic [NumQueues-1:0] walk_apply_select;
+  class_t walk_apply_class;
+  excess_t walk_delta[NumClasses];
 
-  // The walk reads through a one-hot copy of its index, which keeps the decode
-  // out of the counter sums behind it.
   always_comb begin
     walk_old   = '0;
     walk_new   = '0;
@@ -177,82 +309,208 @@ module utm_admit
     end
   end
 
-  assign walk_move = (state == Walk) && walk_old != walk_new;
-  assign rebase = (state == Drain) && writing == '0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_apply <= 1'b0;
+      walk_apply_select <= '0;
+      walk_apply_class <= '0;
+      for (int k = 0; k < NumClasses; k++) begin
+        walk_delta[k] <= '0;
+      end
+    end else begin
+      walk_apply <= state == Walk;
+      walk_apply_select <= walk_select;
+      walk_apply_class <= walk_new;
+      for (int k = 0; k < NumClasses; k++) begin
+        walk_delta[k] <= '0;
+        if (state == Walk && walk_old != walk_new) begin
+          if (walk_new == class_t'(k)) begin
+            walk_delta[k] <= excess_t'(walk_cells);
+          end else if (walk_old == class_t'(k)) begin
+            walk_delta[k] <= -excess_t'(walk_cells);
+          end
+        end
+      end
+    end
+  end
 
-  // Counter updates
-  logic charge;
-  sum_t release_cells;
-  sum_t discard_cells;
-  class_pool_cfg_t initial_pool[NumClasses];
+  // Counter updates. Every credit waits in a pending count first, which is
+  // applied in the next cycle unless a request is taken then or a decision or
+  // run is open, and otherwise in the cycle that answers. The late strobes of a
+  // run (a victim, and the end of the run with its charge and credits) only
+  // pick between sums at the end, so no sum waits for them. One sum serves
+  // every cycle but the middle of a run, which has its own, and a rebase has
+  // its own too. The enables in front of the sums are registered, one copy per
+  // class, to keep their fan-out small.
   count_t occupancy_next[NumClasses];
   count_t in_flight_next[NumClasses];
+  count_t in_flight_late_next[NumClasses];
+  excess_t flight_excess_late_next[NumClasses];
   excess_t excess_next[NumClasses];
   headroom_t over_headroom_next[NumClasses];
   excess_t flight_excess_next[NumClasses];
+  count_t claimed_next[NumClasses];
+  count_t kept_next[NumClasses];
   count_t pending_next[NumClasses];
+  class_pool_cfg_t initial_pool[NumClasses];
+  logic run_middle;
+  logic [NumClasses-1:0] charge_enable;
+  logic [NumClasses-1:0] victim_enable;
+  logic [NumClasses-1:0] apply_enable;
 
-  assign charge = answer && answer_admit;
-  assign release_cells = release_credit.valid ? sum_t'(release_credit.cells) : '0;
-  assign discard_cells = discard_credit.valid ? sum_t'(discard_credit.cells) : '0;
+  assign run_middle = (state == Run) && !po.done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      charge_enable <= '0;
+      victim_enable <= '0;
+      apply_enable  <= '0;
+    end else begin
+      for (int k = 0; k < NumClasses; k++) begin
+        charge_enable[k] <= arrival_select[k] &&
+            (state_next == Run || (state == Decide && state_next == Respond && decide_admit));
+        // Each copy depends on its own class, which also keeps synthesis from
+        // merging the copies back into one register
+        victim_enable[k] <= state_next == Run && arrival_lower[k];
+        apply_enable[k] <= state_next != Decide && pending_next[k] != '0;
+      end
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < NumClasses; k++) begin
-      sum_t charged;
-      sum_t victim;
-      sum_t held;
-      sum_t released;
-      sum_t discarded;
-      sum_t linked;
-      sum_t popped;
-      sum_t moved_in;
-      sum_t moved_out;
-      sum_t occupancy_base;
-      sum_t over_headroom_base;
-      sum_t flight_base;
-      sum_t reserve_new;
-      sum_t headroom_new;
+      count_t charged;
+      excess_t own;
+      count_t victim;
+      count_t applied;
+      count_t credited;
+      count_t linked;
+      count_t popped;
+      count_t linked_late;
+      count_t popped_late;
+      count_t reserve_new;
+      count_t headroom_new;
+      count_t reserved_new;
+      logic apply;
+      count_t occupancy_step;
+      count_t occupancy_victim;
+      count_t in_flight_sum;
+      excess_t excess_step;
+      excess_t excess_victim;
+      excess_t excess_rebase;
+      headroom_t over_headroom_step;
+      headroom_t over_headroom_victim;
+      headroom_t over_headroom_rebase;
+      excess_t flight_excess_sum;
+      count_t in_flight_late_step;
+      count_t in_flight_late_wait;
+      excess_t flight_excess_late_step;
+      excess_t flight_excess_late_wait;
+      excess_t flight_excess_late_rebase;
+      logic pick_wait;
+      logic pick_step;
+      logic pick_rebase;
+      logic pick_victim;
+      logic pick_hold;
+      logic claim_lossless;
+      count_t claim_reserve;
+      count_t keep_reserve;
 
       initial_pool[k] = reset_pool(k);
 
-      // Credits are summed with the pending ones only in the cycle they are applied
-      charged = (charge && arrival_class == class_t'(k)) ? sum_t'(arrival_cells) : '0;
-      victim = (po.credit_valid && po.credit_class == class_t'(k)) ? sum_t'(po.credit_cells) : '0;
-      released = (release_credit.valid && release_credit.klass == class_t'(k)) ?
-          sum_t'(release_credit.cells) : '0;
-      discarded = (discard_credit.valid && discard_credit.klass == class_t'(k)) ?
-          sum_t'(discard_credit.cells) : '0;
-      held = sum_t'(pending[k]);
-      pending_next[k] = hold_credits ? count_t'(held + released + discarded) : '0;
-      if (hold_credits) begin
-        held = '0;
-        released = '0;
-        discarded = '0;
+      // Operands. A walk step never meets a charge, so they share one.
+      charged = charge_enable[k] ? count_t'(arrival_cells) : '0;
+      own = excess_t'(charged) | walk_delta[k];
+      victim = (victim_enable[k] && po.credit_class == class_t'(k)) ?
+          count_t'(po.credit_cells) : '0;
+      apply = apply_enable[k] && !accept;
+      applied = apply_enable[k] ? pending[k] : '0;
+      credited = ((release_credit.valid && release_credit.klass == class_t'(k)) ?
+                  count_t'(release_credit.cells) : '0) +
+          ((discard_credit.valid && discard_credit.klass == class_t'(k)) ?
+           count_t'(discard_credit.cells) : '0);
+      linked = link_select[k] ? count_t'(qstate.link_cells) : '0;
+      popped = pop_select[k] ? count_t'(qstate.pop_cells) : '0;
+      linked_late = link_select_late[k] ? count_t'(link_cells_late) : '0;
+      popped_late = pop_select_late[k] ? count_t'(pop_cells_late) : '0;
+
+      // A request taken holds the credits and moves nothing else but I, so it
+      // picks the sums of the middle of a run.
+      pick_wait = run_middle || accept;
+      pick_step = !rebase && !pick_wait;
+      pick_rebase = rebase;
+      pick_victim = run_middle && po.credit_valid;
+      pick_hold = pick_wait && !pick_victim;
+
+      // Any cycle but the middle of a run
+      occupancy_step = occupancy[k] + count_t'(own) - victim - applied;
+      excess_step = excess[k] + own - excess_t'(victim) - excess_t'(applied);
+      over_headroom_step = over_headroom[k] + headroom_t'(own) - headroom_t'(victim) -
+          headroom_t'(applied);
+      // I itself takes one sum, with the hold of a request or a run gating its
+      // own operands, since the class lookups of the strobes arrive later still
+      in_flight_sum = in_flight[k] + (pick_wait ? '0 : charged) - (pick_wait ? '0 : applied) -
+          linked + popped;
+      flight_excess_sum = (rebase ? excess_t'(in_flight[k]) : flight_excess[k]) +
+          (pick_wait ? '0 : excess_t'(charged)) - (pick_wait ? '0 : excess_t'(applied)) -
+          (rebase ? excess_t'(cfg.shadow_pool[k].reserve) : '0) - excess_t'(linked) +
+          excess_t'(popped);
+      in_flight_late_step = in_flight_late[k] + charged - applied - linked_late + popped_late;
+      flight_excess_late_step = flight_excess_late[k] + excess_t'(charged) - excess_t'(applied) -
+          excess_t'(linked_late) + excess_t'(popped_late);
+
+      // The middle of a run: its victims, with every credit held
+      occupancy_victim = occupancy[k] - victim;
+      excess_victim = excess[k] - excess_t'(victim);
+      over_headroom_victim = over_headroom[k] - headroom_t'(victim);
+      in_flight_late_wait = in_flight_late[k] - linked_late + popped_late;
+      flight_excess_late_wait = flight_excess_late[k] - excess_t'(linked_late) +
+          excess_t'(popped_late);
+
+      // A rebase restarts the differences from O and I against the new pools
+      reserve_new = cfg.shadow_pool[k].reserve;
+      headroom_new = cfg.shadow_pool[k].headroom;
+      reserved_new = reserve_new + (cfg.shadow_pool[k].lossless ? headroom_new : '0);
+      excess_rebase = excess_t'(occupancy[k]) - excess_t'(reserve_new) - excess_t'(applied);
+      over_headroom_rebase = headroom_t'(occupancy[k]) - headroom_t'(reserve_new) -
+          headroom_t'(headroom_new) - headroom_t'(applied);
+      flight_excess_late_rebase = excess_t'(in_flight_late[k]) - excess_t'(reserve_new) -
+          excess_t'(applied) - excess_t'(linked_late) + excess_t'(popped_late);
+
+      // Picks. They are written as AND-OR so that synthesis keeps every sum
+      // whole and the picks behind them, rather than moving the late selects in
+      // front of one shared sum.
+      occupancy_next[k] = ({CountWidth{pick_step || rebase}} & occupancy_step) |
+          ({CountWidth{pick_victim}} & occupancy_victim) |
+          ({CountWidth{pick_hold}} & occupancy[k]);
+      excess_next[k] = ({(CountWidth + 1) {pick_step}} & excess_step) |
+          ({(CountWidth + 1) {pick_rebase}} & excess_rebase) |
+          ({(CountWidth + 1) {pick_victim}} & excess_victim) |
+          ({(CountWidth + 1) {pick_hold}} & excess[k]);
+      over_headroom_next[k] = ({(CountWidth + 2) {pick_step}} & over_headroom_step) |
+          ({(CountWidth + 2) {pick_rebase}} & over_headroom_rebase) |
+          ({(CountWidth + 2) {pick_victim}} & over_headroom_victim) |
+          ({(CountWidth + 2) {pick_hold}} & over_headroom[k]);
+      in_flight_next[k] = in_flight_sum;
+      flight_excess_next[k] = flight_excess_sum;
+      in_flight_late_next[k] = ({CountWidth{!pick_wait}} & in_flight_late_step) |
+          ({CountWidth{pick_wait}} & in_flight_late_wait);
+      flight_excess_late_next[k] = ({(CountWidth + 1) {pick_step}} & flight_excess_late_step) |
+          ({(CountWidth + 1) {pick_rebase}} & flight_excess_late_rebase) |
+          ({(CountWidth + 1) {pick_wait}} & flight_excess_late_wait);
+      pending_next[k] = (apply && !run_middle) ? credited : pending[k] + credited;
+
+      // Claims follow the counters, with the new pools in a rebase
+      claim_lossless = rebase ? cfg.shadow_pool[k].lossless : lossless[k];
+      claim_reserve = rebase ? reserved_new : reserved[k];
+      keep_reserve = rebase ? reserve_new : pool[k].reserve;
+      if (claim_lossless) begin
+        claimed_next[k] = (over_headroom_next[k] < 0) ? claim_reserve : occupancy_next[k];
+        kept_next[k] = claimed_next[k];
+      end else begin
+        claimed_next[k] = (excess_next[k] < 0) ? claim_reserve : occupancy_next[k];
+        kept_next[k] = (flight_excess_late_next[k] < 0) ? keep_reserve : in_flight_late_next[k];
       end
-
-      linked = (qstate.link_done && link_class == class_t'(k)) ? sum_t'(qstate.link_cells) : '0;
-      popped = (qstate.pop_done && pop_class == class_t'(k)) ? sum_t'(qstate.pop_cells) : '0;
-      moved_in = (walk_move && walk_new == class_t'(k)) ? sum_t'(walk_cells) : '0;
-      moved_out = (walk_move && walk_old == class_t'(k)) ? sum_t'(walk_cells) : '0;
-
-      // Differences against the pools restart from O and I when new pools are applied
-      occupancy_base = rebase ? sum_t'(occupancy[k]) : sum_t'(excess[k]);
-      over_headroom_base = rebase ? sum_t'(occupancy[k]) : sum_t'(over_headroom[k]);
-      flight_base = rebase ? sum_t'(in_flight[k]) : sum_t'(flight_excess[k]);
-      reserve_new = rebase ? sum_t'(cfg.shadow_pool[k].reserve) : '0;
-      headroom_new = rebase ? sum_t'(cfg.shadow_pool[k].headroom) : '0;
-
-      occupancy_next[k] = count_t'(sum_t'(occupancy[k]) + charged - victim - held - released -
-                                   discarded + moved_in - moved_out);
-      in_flight_next[k] = count_t'(sum_t'(in_flight[k]) + charged - held - released - discarded -
-                                   linked + popped);
-      excess_next[k] = excess_t'(occupancy_base - reserve_new + charged - victim - held - released -
-                                 discarded + moved_in - moved_out);
-      over_headroom_next[k] = headroom_t'(over_headroom_base - reserve_new - headroom_new +
-                                          charged - victim - held - released - discarded +
-                                          moved_in - moved_out);
-      flight_excess_next[k] = excess_t'(flight_base - reserve_new + charged - held - released -
-                                        discarded - linked + popped);
     end
   end
 
@@ -266,11 +524,15 @@ module utm_admit
         over_headroom[k] <= -headroom_t'(initial_pool[k].reserve) -
             headroom_t'(initial_pool[k].headroom);
         flight_excess[k] <= -excess_t'(initial_pool[k].reserve);
-        excess_positive[k] <= '0;
-        flight_positive[k] <= '0;
+        in_flight_late[k] <= '0;
+        flight_excess_late[k] <= -excess_t'(initial_pool[k].reserve);
+        reserved[k] <= initial_pool[k].reserve +
+            (initial_pool[k].lossless ? initial_pool[k].headroom : '0);
+        claimed[k] <= initial_pool[k].reserve +
+            (initial_pool[k].lossless ? initial_pool[k].headroom : '0);
+        kept[k] <= initial_pool[k].reserve +
+            (initial_pool[k].lossless ? initial_pool[k].headroom : '0);
       end
-      total <= '0;
-      pending_total <= '0;
       writing <= '0;
     end else begin
       occupancy <= occupancy_next;
@@ -278,193 +540,238 @@ module utm_admit
       excess <= excess_next;
       over_headroom <= over_headroom_next;
       flight_excess <= flight_excess_next;
-      for (int k = 0; k < NumClasses; k++) begin
-        excess_positive[k] <= count_t'(positive_part(sum_t'(excess_next[k])));
-        flight_positive[k] <= count_t'(positive_part(sum_t'(flight_excess_next[k])));
-      end
+      in_flight_late <= in_flight_late_next;
+      flight_excess_late <= flight_excess_late_next;
+      claimed <= claimed_next;
+      kept <= kept_next;
       pending <= pending_next;
-      if (hold_credits) begin
-        total <= count_t'(sum_t'(total) + (charge ? sum_t'(arrival_cells) : '0) -
-                          (po.credit_valid ? sum_t'(po.credit_cells) : '0));
-        pending_total <= count_t'(sum_t'(pending_total) + release_cells + discard_cells);
-      end else begin
-        total <= count_t'(sum_t'(total) + (charge ? sum_t'(arrival_cells) : '0) -
-                          (po.credit_valid ? sum_t'(po.credit_cells) : '0) -
-                          sum_t'(pending_total) - release_cells - discard_cells);
-        pending_total <= '0;
-      end
-      writing <= count_t'(sum_t'(writing) + sum_t'(charge) - sum_t'(qstate.link_done) -
-                          sum_t'(discard_credit.valid));
-    end
-  end
-
-  // F and every prefix of E, one cycle behind the counters
-  sum_t   free_base_next;
-  sum_t   free_space_next;
-  sum_t   evictable_next  [NumClasses];
-  class_t op_class;
-  sum_t   op_before;
-  sum_t   after_pop;
-  sum_t   after_link;
-
-  always_comb begin
-    sum_t reserved;
-    sum_t claimed;
-    reserved = '0;
-    claimed  = '0;
-    for (int k = 0; k < NumClasses; k++) begin
-      reserved = reserved + sum_t'(pool[k].reserve) + (lossless[k] ? sum_t'(pool[k].headroom) : '0);
-      claimed = claimed + (lossless[k] ? positive_part(sum_t'(over_headroom[k])) :
-                           positive_part(sum_t'(excess[k])));
-    end
-    free_base_next  = sum_t'(NumCells) - reserved;
-    free_space_next = free_base - claimed;
-  end
-
-  // Each prefix is a sum of its own terms, not the previous prefix plus one, to keep it
-  // to one carry chain
-  always_comb begin
-    for (int c = 0; c < NumClasses; c++) begin
-      sum_t prefix;
-      prefix = '0;
-      for (int k = 0; k < c; k++) begin
-        if (!lossless[k]) begin
-          prefix = prefix + sum_t'(excess_positive[k]) - sum_t'(flight_positive[k]);
+      if (rebase) begin
+        for (int k = 0; k < NumClasses; k++) begin
+          reserved[k] <= cfg.shadow_pool[k].reserve +
+              (cfg.shadow_pool[k].lossless ? cfg.shadow_pool[k].headroom : '0);
         end
       end
-      evictable_next[c] = prefix;
+      writing <= writing + count_t'(answer && answer_admit) - count_t'(qstate.link_done) -
+          count_t'(discard_credit.valid);
     end
   end
 
-  // A link or pop moves I in this cycle, after the sums above sampled it
-  assign op_class   = qstate.pop_done ? pop_class : link_class;
-  assign op_before  = sum_t'(flight_excess[op_class]);
-  assign after_pop  = op_before + sum_t'(qstate.pop_cells);
-  assign after_link = op_before - sum_t'(qstate.link_cells);
+  // Total occupancy, summed the same ways
+  logic total_charge_enable;
+  logic total_victim_enable;
+  logic total_apply_enable;
+
+  always_ff @(posedge clk) begin
+    count_t charged;
+    count_t victim;
+    count_t applied;
+    count_t credited;
+    logic   apply;
+    if (!rst_n) begin
+      total <= '0;
+      pending_total <= '0;
+      total_charge_enable <= 1'b0;
+      total_victim_enable <= 1'b0;
+      total_apply_enable <= 1'b0;
+    end else begin
+      total_charge_enable <= state_next == Run ||
+          (state == Decide && state_next == Respond && decide_admit);
+      total_victim_enable <= state_next == Run;
+      total_apply_enable <= state_next != Decide;
+
+      charged = total_charge_enable ? count_t'(arrival_cells) : '0;
+      victim = total_victim_enable ? count_t'(po.credit_cells) : '0;
+      apply = total_apply_enable && !accept;
+      applied = total_apply_enable ? pending_total : '0;
+      credited = (release_credit.valid ? count_t'(release_credit.cells) : '0) +
+          (discard_credit.valid ? count_t'(discard_credit.cells) : '0);
+      if (!run_middle && !accept) begin
+        total <= total + charged - victim - applied;
+        pending_total <= apply ? credited : pending_total + credited;
+      end else begin
+        if (run_middle && po.credit_valid) begin
+          total <= total - victim;
+        end
+        pending_total <= pending_total + credited;
+      end
+    end
+  end
+
+  // F and F + E(c), one cycle behind the counters. E's term of class k is
+  // max(O, R) - max(I, R), so F + E(c) takes what each class below c keeps in
+  // place of what it claims.
+  space_t free_space;
+  space_t free_space_next;
+  space_t reach_next[NumClasses];
+  space_t reach_pick;
+
+  always_comb begin
+    free_space_next = space_left(claimed);
+    for (int c = 0; c < NumClasses; c++) begin
+      count_t claim[NumClasses];
+      for (int k = 0; k < NumClasses; k++) begin
+        claim[k] = (k < c) ? kept[k] : claimed[k];
+      end
+      reach_next[c] = space_left(claim);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      free_base   <= '0;
-      free_space  <= '0;
-      fold_valid  <= 1'b0;
-      fold_class  <= '0;
-      fold_before <= '0;
-      fold_after  <= '0;
-      for (int k = 0; k < NumClasses; k++) begin
-        evictable[k] <= '0;
-      end
+      free_space <= '0;
     end else begin
-      free_base   <= free_base_next;
-      free_space  <= free_space_next;
-      evictable   <= evictable_next;
-      fold_valid  <= qstate.pop_done || qstate.link_done;
-      fold_class  <= op_class;
-      fold_before <= positive_part(op_before);
-      fold_after  <= qstate.pop_done ? positive_part(after_pop) : positive_part(after_link);
+      free_space <= free_space_next;
+    end
+  end
+
+  // The class of a request picks its sum as AND-OR, which keeps the sums apart
+  // instead of one sum behind the class lookup
+  always_comb begin
+    reach_pick = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      reach_pick = reach_pick | ({SpaceWidth{lookup_select[c]}} & reach_next[c]);
+    end
+  end
+
+  // Preparation in the cycle a request is taken. Nothing moves O in that cycle,
+  // so what we take from the counters still holds in the decision.
+  sum_t   need;
+  sum_t   need_next;
+  sum_t   over_reserve;
+  sum_t   over_reserve_next;
+  logic   lossless_fit;
+  logic   total_fit;
+  space_t reach;
+  sum_t   fold_pop;
+  sum_t   fold_pop_next;
+  sum_t   fold_link;
+  sum_t   fold_link_next;
+  sum_t   fold_late;
+  sum_t   fold_late_next;
+  sum_t   fold_late_link;
+  sum_t   fold_late_link_next;
+
+  // s = n - min(n, max(0, R - O)), and O - R + n for the dynamic threshold
+  always_comb begin
+    sum_t cells;
+    sum_t class_excess;
+    sum_t from_reserve;
+    cells = sum_t'(adm.req_cells);
+    class_excess = sum_t'(excess[lookup_class]);
+    from_reserve = (class_excess < 0) ? class_excess : '0;
+    need_next = (cells + from_reserve > 0) ? cells + from_reserve : '0;
+    over_reserve_next = cells + class_excess;
+  end
+
+  // A link or pop strobed now moves I after the sums sampled it, so we take its
+  // change of F + E into the decision. Both on one class count as one change,
+  // summed both ways and picked at the end.
+  always_comb begin
+    logic same_class;
+    sum_t pop_excess;
+    sum_t link_excess;
+    sum_t pop_alone;
+    sum_t pop_with_link;
+    same_class  = |(pop_select & link_select);
+    pop_excess  = '0;
+    link_excess = '0;
+    for (int k = 0; k < NumClasses; k++) begin
+      pop_excess  = pop_excess | (pop_select[k] ? sum_t'(flight_excess[k]) : '0);
+      link_excess = link_excess | (link_select[k] ? sum_t'(flight_excess[k]) : '0);
+    end
+    pop_alone = positive_drop(pop_excess, sum_t'(qstate.pop_cells), '0);
+    pop_with_link = positive_drop(pop_excess, sum_t'(qstate.pop_cells), sum_t'(qstate.link_cells));
+    fold_pop_next = '0;
+    fold_link_next = '0;
+    // AND-OR again, to keep the two sums apart and the pick behind them
+    if (|(pop_select & lookup_lower)) begin
+      fold_pop_next = ({SumWidth{same_class}} & pop_with_link) |
+          ({SumWidth{!same_class}} & pop_alone);
+    end
+    if (|(link_select & lookup_lower) && !same_class) begin
+      fold_link_next = positive_drop(link_excess, '0, sum_t'(qstate.link_cells));
+    end
+  end
+
+  // The links and pops strobed last cycle are in I but not yet in its late copy
+  // that the kept terms came from, so we add back what they took from F + E.
+  always_comb begin
+    sum_t gap[NumClasses];
+    for (int k = 0; k < NumClasses; k++) begin
+      gap[k] = ((flight_excess_late[k] > 0) ? sum_t'(flight_excess_late[k]) : '0) -
+          ((flight_excess[k] > 0) ? sum_t'(flight_excess[k]) : '0);
+    end
+    fold_late_next = '0;
+    fold_late_link_next = '0;
+    for (int k = 0; k < NumClasses; k++) begin
+      if (pop_select_late[k] && lookup_lower[k]) begin
+        fold_late_next = fold_late_next | gap[k];
+      end
+      if (link_select_late[k] && !pop_select_late[k] && lookup_lower[k]) begin
+        fold_late_link_next = fold_late_link_next | gap[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      need <= '0;
+      over_reserve <= '0;
+      lossless_fit <= 1'b0;
+      total_fit <= 1'b0;
+      reach <= '0;
+      fold_pop <= '0;
+      fold_link <= '0;
+      fold_late <= '0;
+      fold_late_link <= '0;
+    end else begin
+      need <= need_next;
+      over_reserve <= over_reserve_next;
+      lossless_fit <= sum_t'(over_headroom[lookup_class]) + sum_t'(adm.req_cells) <= 0;
+      total_fit <= sum_t'(total) + sum_t'(adm.req_cells) - sum_t'(NumCells) <= 0;
+      reach <= reach_pick;
+      fold_pop <= fold_pop_next;
+      fold_link <= fold_link_next;
+      fold_late <= fold_late_next;
+      fold_late_link <= fold_late_link_next;
     end
   end
 
   // Decision
-  sum_t                    cells;
-  logic                    total_fit;
-  logic                    decide_admit;
-  logic                    decide_run;
-  logic                    decide_lossless_drop;
-  count_t                  shortfall;
-  sum_t                    run_slack;
+  logic fits_free;
+  logic fits_reach;
+  logic threshold_fit;
+  logic decide_lossless_drop;
+  sum_t shortfall;
+  sum_t run_slack;
+  logic pop_below;
+  sum_t slack_after_pop;
 
-  logic   [NumClasses-1:0] arrival_lower;
-  logic                    pop_below;
-  sum_t                    slack_after_pop;
-
-  assign arrival_lower = lower_classes(arrival_class, lossless);
-
-  // Every pop below the arrival spends slack, lossless classes included
-  assign pop_below = qstate.pop_done && (pop_class < arrival_class);
-  assign slack_after_pop = slack - sum_t'(qstate.pop_cells);
-  assign cells = sum_t'(arrival_cells);
-  assign total_fit = sum_t'(total) + cells - sum_t'(NumCells) <= 0;
-
-  // We decide for every class at once and pick the arrival's class last, so the
-  // class select sits behind the sums rather than in front of them.
-  logic [NumClasses-1:0] class_admit;
-  logic [NumClasses-1:0] class_run;
-  logic [NumClasses-1:0] class_lossless_drop;
-  count_t class_shortfall[NumClasses];
-  sum_t class_run_slack[NumClasses];
+  assign shortfall = need - sum_t'(free_space);
+  assign run_slack = sum_t'(reach) + fold_pop + fold_link + fold_late + fold_late_link - need;
+  assign fits_free = shortfall <= 0;
+  assign fits_reach = run_slack >= 0;
+  assign threshold_fit = limit_t'(over_reserve) - dynamic_limit(free_space, arrival_alpha) <= 0;
 
   always_comb begin
-    for (int c = 0; c < NumClasses; c++) begin
-      logic [NumClasses-1:0] lower;
-      logic fold_applies;
-      sum_t fold_gain;
-      sum_t fold_loss;
-      sum_t class_excess;
-      sum_t space;
-      sum_t reach;
-      logic from_reserve;
-      logic all_reserve;
-      logic fits_free;
-      logic fits_reach;
-      logic lossless_fit;
-      logic threshold_fit;
-
-      lower = lower_classes(class_t'(c), lossless);
-      fold_applies = fold_valid && lower[fold_class];
-      fold_gain = fold_applies ? fold_before : '0;
-      fold_loss = fold_applies ? fold_after : '0;
-      class_excess = sum_t'(excess[c]);
-      space = free_space;
-      reach = evictable[c];
-
-      // s = n - r is n above the reserve, else what the reserve leaves over, never below zero.
-      // Each test is one sum of its own operands, so it costs one carry chain.
-      from_reserve = class_excess < 0;
-      all_reserve = from_reserve && cells + class_excess <= 0;
-      fits_free = from_reserve ? (space >= 0 && cells + class_excess - space <= 0) :
-          cells - space <= 0;
-      fits_reach = from_reserve ?
-          (space + reach + fold_gain - fold_loss >= 0 &&
-           cells + class_excess - space - reach - fold_gain + fold_loss <= 0) :
-          cells - space - reach - fold_gain + fold_loss <= 0;
-
-      lossless_fit = sum_t'(over_headroom[c]) + cells <= 0;
-      threshold_fit = class_excess + cells - dynamic_limit(space, pool[c].alpha) <= 0;
-
-      class_run[c] = 1'b0;
-      if (pool[c].lossless) begin
-        class_admit[c] = lossless_fit && total_fit;
-      end else if (pool[c].pushout) begin
-        class_admit[c] = fits_free && total_fit;
-        class_run[c]   = !fits_free && fits_reach;
-      end else begin
-        class_admit[c] = (all_reserve || (fits_free && threshold_fit)) && total_fit;
-      end
-      class_lossless_drop[c] = pool[c].lossless && !lossless_fit;
-
-      // Shortfall s - F and pop slack F + E - s of a run
-      if (!from_reserve) begin
-        class_shortfall[c] = count_t'(cells - space);
-        class_run_slack[c] = space + reach + fold_gain - fold_loss - cells;
-      end else if (all_reserve) begin
-        class_shortfall[c] = count_t'(-space);
-        class_run_slack[c] = space + reach + fold_gain - fold_loss;
-      end else begin
-        class_shortfall[c] = count_t'(cells + class_excess - space);
-        class_run_slack[c] = space + reach + fold_gain - fold_loss - cells - class_excess;
-      end
+    decide_run = 1'b0;
+    decide_lossless_drop = 1'b0;
+    if (arrival_lossless) begin
+      decide_admit = lossless_fit && total_fit;
+      decide_lossless_drop = !lossless_fit;
+    end else if (arrival_pushout) begin
+      decide_admit = fits_free && total_fit;
+      decide_run   = !fits_free && fits_reach;
+    end else begin
+      decide_admit = (need == 0 || (fits_free && threshold_fit)) && total_fit;
     end
   end
 
-  assign decide_admit = class_admit[arrival_class];
-  assign decide_run = class_run[arrival_class];
-  assign decide_lossless_drop = class_lossless_drop[arrival_class];
-  assign shortfall = class_shortfall[arrival_class];
-  assign run_slack = class_run_slack[arrival_class];
+  // Every pop below the arrival spends slack, lossless classes included
+  assign pop_below = |(pop_select & arrival_below);
+  assign slack_after_pop = slack - sum_t'(qstate.pop_cells);
 
   // Control
-  state_e state_next;
-
   always_comb begin
     state_next = state;
     unique case (state)
@@ -493,11 +800,16 @@ module utm_admit
       applied_recently <= 1'b0;
       walk_queue <= '0;
       walk_select <= NumQueues'(1);
+      walk_guard <= 1'b0;
       arrival_queue <= '0;
       arrival_user_class <= '0;
       arrival_class <= '0;
+      arrival_select <= '0;
+      arrival_below <= '0;
       arrival_cells <= '0;
       arrival_pushout <= 1'b0;
+      arrival_lossless <= 1'b0;
+      arrival_alpha <= '0;
       admit_q <= 1'b0;
       lossless_drop_q <= 1'b0;
       start_q <= 1'b0;
@@ -505,6 +817,9 @@ module utm_admit
       slack <= '0;
       for (int q = 0; q < NumQueues; q++) begin
         queue_class[q] <= reset_queue_class(q);
+        for (int k = 0; k < NumClasses; k++) begin
+          queue_select[q][k] <= reset_queue_class(q) == class_t'(k);
+        end
       end
       for (int k = 0; k < NumClasses; k++) begin
         pool[k] <= reset_pool(k);
@@ -520,13 +835,19 @@ module utm_admit
         arrival_class <= lookup_class;
         arrival_cells <= adm.req_cells;
         arrival_pushout <= lookup_pushout;
+        arrival_lossless <= pool[lookup_class].lossless;
+        arrival_alpha <= pool[lookup_class].alpha;
+        for (int k = 0; k < NumClasses; k++) begin
+          arrival_select[k] <= lookup_class == class_t'(k);
+          arrival_below[k]  <= k < int'(lookup_class);
+        end
       end
 
       start_q <= state == Decide && decide_run;
       if (state == Decide) begin
         admit_q <= decide_admit;
         lossless_drop_q <= decide_lossless_drop;
-        deficit_q <= shortfall;
+        deficit_q <= count_t'(shortfall);
         slack <= run_slack;
       end else if (state == Run && pop_below) begin
         slack <= slack_after_pop;
@@ -535,17 +856,25 @@ module utm_admit
       if (rebase) begin
         pool <= cfg.shadow_pool;
       end
+
+      // Walk: one queue read per cycle, guarded from the cycle before the first
+      walk_guard <= state_next == Guard || state_next == Walk;
       if (state == Walk) begin
-        for (int q = 0; q < NumQueues; q++) begin
-          if (walk_select[q]) begin
-            queue_class[q] <= walk_new;
-          end
-        end
         walk_queue  <= walk_queue + 1'b1;
         walk_select <= {walk_select[NumQueues-2:0], 1'b0};
       end else begin
         walk_queue  <= '0;
         walk_select <= NumQueues'(1);
+      end
+      if (walk_apply) begin
+        for (int q = 0; q < NumQueues; q++) begin
+          if (walk_apply_select[q]) begin
+            queue_class[q] <= walk_apply_class;
+            for (int k = 0; k < NumClasses; k++) begin
+              queue_select[q][k] <= walk_apply_class == class_t'(k);
+            end
+          end
+        end
       end
     end
   end
@@ -563,7 +892,7 @@ module utm_admit
     cls.slack_class = arrival_class;
     cls.slack_cells = '0;
     if (early) begin
-      cls.link_hold = lower_classes(lookup_class, lossless);
+      cls.link_hold = lookup_lower;
       cls.slack_active = 1'b1;
       cls.slack_class = lookup_class;
     end else if ((state == Decide && arrival_pushout) || state == Run) begin
@@ -577,17 +906,6 @@ module utm_admit
     end
   end
 
-  // Walk guard, from the cycle before the first step to the last
-  logic walk_guard;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk_guard <= 1'b0;
-    end else begin
-      walk_guard <= state_next == Guard || state_next == Walk;
-    end
-  end
-
   assign cls.walk_guard = walk_guard;
   assign cls.walk_queue = walk_queue;
   assign cls.queue_class = queue_class;
@@ -595,7 +913,9 @@ module utm_admit
   assign cls.in_flight = in_flight;
   assign cls.total = total;
 
-  // Pushout
+  // Pushout. In the decision cycle pushout may offer its candidate at once. The
+  // holds from the accept cycle keep the victim classes still at the end of it,
+  // so the candidate it took from that cycle is the one this decision wants.
   assign po.victim_classes = arrival_lower;
   assign po.decide = state == Decide && arrival_pushout;
   assign po.start = start_q;

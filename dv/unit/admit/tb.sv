@@ -88,6 +88,15 @@ module tb;
   int force_request_cycle;
   int force_pop_cycle;
   int force_pop_queue;
+  bit force_pop_pending;
+  int force_pop_granted;
+
+  // A pop placed around the walk step on its queue
+  bit walk_race_armed;
+  int walk_race_queue;
+  int walk_race_offset;
+  int walk_race_read;
+  int write_fixed;
 
   // Ingress
   typedef enum int {
@@ -115,6 +124,17 @@ module tb;
   packet reading[$];
   packet evicted[$];
 
+  // Queue manager: the pop or unlink granted in the cycle before, in its stage
+  typedef enum int {
+    StageNone,
+    StagePop,
+    StageUnlink
+  } stage_e;
+  stage_e stage_op;
+  int stage_queue;
+  int stage_victim;
+  bit walk_guard_last;
+
   // What we drive in the current cycle
   bit cur_link_done;
   packet cur_link_packet;
@@ -126,14 +146,9 @@ module tb;
   bit cur_release;
   packet cur_release_packet;
   bit cur_discard;
+  bit credit_last;
   packet cur_discard_packet;
   bit cur_unlink_ready;
-
-  // Unlink in its second cycle at the queue manager
-  bit unlink_staged;
-  int unlink_staged_queue;
-  int unlink_staged_victim;
-  bit unlink_holds;
   bit cur_splice_ready;
 
   // Commit in progress
@@ -143,6 +158,7 @@ module tb;
   int commit_map[NumQueues];
   pool_t previous_pool[NumClasses];
   int walk_last;
+  bit apply_due;
   int seen_class[NumQueues];
 
   // Last cycle's class figures, for the pause rule
@@ -154,6 +170,7 @@ module tb;
   int count_link_held;
   int count_credit_in_run;
   int count_walk_pop;
+  int count_walk_held;
   int count_walk_moves;
   int count_pause_rise;
   int count_pause_fall;
@@ -162,9 +179,12 @@ module tb;
   int count_quiet_checks;
   int count_negative_free;
 
+  // Past a few dozen errors the counters are beyond repair and later phases could
+  // wait for ever, so we stop.
   function automatic void fail(string text);
     errors++;
     $error("cycle %0d: %s", cycle, text);
+    if (errors + model.errors > 40) $fatal(1, "admit unit test: stopped after %0d errors", errors);
   endfunction
 
   function automatic int random_range(int low, int high);
@@ -260,6 +280,7 @@ module tb;
     pct_splice_ready = 70;
     release_max = 20;
     write_max = 10;
+    write_fixed = -1;
     pct_discard = 5;
     pct_mismatch = 10;
     length_mode = 0;
@@ -324,6 +345,9 @@ module tb;
     bit next_discard;
     packet next_discard_packet;
     bit slot_used;
+    int busy_queue;
+    bit busy_unlink;
+    bit walk_busy;
 
     accept = adm.req_valid && adm.req_ready;
 
@@ -344,11 +368,20 @@ module tb;
     end
     if (commit_open && cur_pop_done) count_walk_pop++;
 
+    // The last walk step moves its queue at the edge that ends the apply strobe
+    if (apply_due) begin
+      for (int q = 0; q < NumQueues; q++) begin
+        if (model.map[q] != commit_map[q]) fail($sformatf("walk missed queue %0d", q));
+      end
+      previous_pool = model.pool;
+      model.pool = commit_pool;
+      commit_applied = 1;
+      apply_due = 0;
+    end
+
     // Queue operations completed in this cycle
     if (cur_link_done) model.link(cur_link_packet.queue, cur_link_packet.id, cur_link_packet.cells);
     if (cur_pop_done) begin
-      // The packet leaves with the class its queue has in the cycle of the strobe
-      cur_pop_packet.klass = int'(cls.queue_class[cur_pop_packet.queue]);
       model.pop(cur_pop_packet.queue, cur_pop_packet.id, cur_pop_packet.cells);
     end
     if (cur_unlink_done && cur_unlink_accepted) begin
@@ -391,12 +424,7 @@ module tb;
 
     if (cfg.ing_applied) begin
       if (!commit_open) fail("commit applied with none pending");
-      for (int q = 0; q < NumQueues; q++) begin
-        if (model.map[q] != commit_map[q]) fail($sformatf("walk missed queue %0d", q));
-      end
-      previous_pool = model.pool;
-      model.pool = commit_pool;
-      commit_applied = 1;
+      apply_due = 1;
     end
     model.end_cycle(cycle);
 
@@ -441,7 +469,7 @@ module tb;
       if (!w.allocated && free_cells.size() >= w.cells) begin
         for (int i = 0; i < w.cells; i++) w.cell_ids.push_back(free_cells.pop_front());
         w.allocated = 1;
-        w.due = cycle + random_range(0, write_max);
+        w.due = cycle + (write_fixed >= 0 ? write_fixed : random_range(0, write_max));
       end
       if (w.allocated && cycle >= w.due) begin
         void'(write_list.pop_front());
@@ -455,46 +483,86 @@ module tb;
       end
     end
 
-    // Queue manager: one operation in the cycle that ends, seen as a strobe in the
-    // next. An unlink takes a second cycle, in which pushout confirms it or not,
-    // and only a confirmed unlink keeps other operations off its queue.
+    // A directed pop placed around the walk step on its queue. The guard rises in
+    // the cycle before the walk reads queue 0, so queue q is read q + 1 cycles later.
+    if (walk_race_armed && cls.walk_guard && !walk_guard_last) begin
+      walk_race_read = cycle + 1 + walk_race_queue;
+      force_pop_cycle = walk_race_read - walk_race_offset;
+      force_pop_queue = walk_race_queue;
+      force_pop_pending = 1;
+      walk_race_armed = 0;
+    end
+
+    // Queue manager. The pop or unlink granted in the cycle before takes effect
+    // in its stage, the cycle that ends now, and a link in its own grant cycle.
+    // Each is strobed in the next cycle.
     next_link_done = 0;
     next_pop_done = 0;
     next_unlink_done = 0;
     next_unlink_accepted = 0;
-    slot_used = 0;
-    unlink_holds = 0;
-    if (unlink_staged) begin
-      int q = unlink_staged_queue;
+    busy_queue = -1;
+    busy_unlink = 0;
+    if (stage_op == StagePop) begin
+      int q = stage_queue;
+      busy_queue = q;
+      if (queues[q].size() > 0) begin
+        if (cls.slack_active && cls.queue_class[q] < cls.slack_class &&
+            queues[q][0].cells > int'(cls.slack_cells)) begin
+          count_slack_refused++;
+        end else begin
+          next_pop_done = 1;
+          next_pop_packet = queues[q].pop_front();
+          // Charged to the class its queue has in the stage cycle, as the queue manager does
+          next_pop_packet.klass = int'(cls.queue_class[q]);
+          next_pop_packet.due = cycle + 1 + random_range(1, release_max);
+          reading.push_back(next_pop_packet);
+        end
+      end
+    end else if (stage_op == StageUnlink && !unlink.confirm) begin
+      // A speculative unlink whose run did not start has no effect and holds nothing
       next_unlink_done = 1;
-      if (!unlink.confirm) begin
-        count_unconfirmed++;
-      end else if (queues[q].size() > 0 && queues[q][$].cell_ids[0] == unlink_staged_victim) begin
+      count_unconfirmed++;
+    end else if (stage_op == StageUnlink) begin
+      int q = stage_queue;
+      busy_queue = q;
+      busy_unlink = 1;
+      next_unlink_done = 1;
+      if (queues[q].size() > 0 && queues[q][$].cell_ids[0] == stage_victim) begin
         next_unlink_accepted = 1;
         next_victim = queues[q].pop_back();
         evicted.push_back(next_victim);
-        unlink_holds = 1;
       end else begin
         count_unlink_refused++;
       end
-      unlink_staged = 0;
     end
+    stage_op  = StageNone;
+
+    // Grant of this cycle: an unlink first, else a link or a pop. A pop waits
+    // while the walk guard covers its queue, and nothing else may meet the walk.
+    walk_busy = cls.walk_guard || walk_guard_last;
+    slot_used = 0;
     if (unlink.valid && cur_unlink_ready) begin
+      if (busy_unlink && int'(unlink.queue) == busy_queue) begin
+        fail("unlink granted on a queue whose unlink is in its stage");
+      end
+      if (walk_busy) fail("unlink granted during the map walk");
       slot_used = 1;
-      unlink_staged = 1;
-      unlink_staged_queue = int'(unlink.queue);
-      unlink_staged_victim = int'(unlink.victim);
+      stage_op = StageUnlink;
+      stage_queue = int'(unlink.queue);
+      stage_victim = int'(unlink.victim);
     end
     if (!slot_used) begin
       bit can_link = 0;
       bit can_pop = 0;
       int pop_queue = -1;
-      if (link_fifo.size() > 0) begin
+      bit forced = 0;
+      if (link_fifo.size() > 0 && link_fifo[0].queue != busy_queue) begin
         if (cls.link_hold[cls.queue_class[link_fifo[0].queue]]) count_link_held++;
-        else if (!(unlink_holds && link_fifo[0].queue == unlink_staged_queue)) can_link = 1;
+        else can_link = 1;
       end
-      if (force_pop_cycle == cycle) begin
+      if (force_pop_pending && cycle >= force_pop_cycle) begin
         pop_queue = force_pop_queue;
+        forced = 1;
       end else if (pct_pop > 0 && chance(pct_pop)) begin
         int choices[$];
         for (int q = 0; q < NumQueues; q++) begin
@@ -502,26 +570,29 @@ module tb;
         end
         if (choices.size() > 0) pop_queue = choices[random_range(0, choices.size()-1)];
       end
-      if (unlink_holds && pop_queue == unlink_staged_queue) pop_queue = -1;
-      if (pop_queue >= 0 && queues[pop_queue].size() > 0) begin
-        if (cls.slack_active && cls.queue_class[pop_queue] < cls.slack_class &&
-            queues[pop_queue][0].cells > int'(cls.slack_cells)) begin
-          count_slack_refused++;
+      if (pop_queue >= 0 && queues[pop_queue].size() > 0 && pop_queue != busy_queue) begin
+        if (cls.walk_guard && (pop_queue == int'(cls.walk_queue) ||
+                               pop_queue == (int'(cls.walk_queue) + 1) % NumQueues)) begin
+          count_walk_held++;
         end else begin
           can_pop = 1;
         end
       end
-      if (can_link && (!can_pop || chance(50))) begin
+      if (can_link && (!can_pop || (!forced && chance(50)))) begin
+        if (walk_busy) fail("link granted during the map walk");
         next_link_done   = 1;
         next_link_packet = link_fifo.pop_front();
         queues[next_link_packet.queue].push_back(next_link_packet);
       end else if (can_pop) begin
-        next_pop_done = 1;
-        next_pop_packet = queues[pop_queue].pop_front();
-        next_pop_packet.due = cycle + 1 + random_range(1, release_max);
-        reading.push_back(next_pop_packet);
+        stage_op = StagePop;
+        stage_queue = pop_queue;
+        if (forced) begin
+          force_pop_pending = 0;
+          force_pop_granted = cycle;
+        end
       end
     end
+    walk_guard_last = cls.walk_guard;
 
     // Dequeue: releases, one a cycle
     next_release = 0;
@@ -560,6 +631,7 @@ module tb;
     cur_unlink_done = next_unlink_done;
     cur_unlink_accepted = next_unlink_accepted;
     cur_victim = next_victim;
+    credit_last = cur_release || cur_discard;
     cur_release = next_release;
     cur_release_packet = next_release_packet;
     cur_discard = next_discard;
@@ -659,11 +731,12 @@ module tb;
     for (int k = 0; k < NumClasses; k++) last_occupancy[k] = int'(cls.occupancy[k]);
   endfunction
 
-  // Between decisions, with no credit in flight, O and I equal the model's
+  // Between decisions, with no credit strobed in this cycle or the one before, O and I
+  // equal the model's
   function automatic void check_counters(bit accept);
     int lq[NumQueues];
     int total;
-    if (model.busy || accept || cur_release || cur_discard || adm.resp_valid) return;
+    if (model.busy || accept || cur_release || cur_discard || credit_last || adm.resp_valid) return;
     if (model.history_cycle[(cycle-1)%HistoryDepth] != cycle - 1) return;
     lq = model.history[(cycle-1)%HistoryDepth];
     total = 0;
@@ -1109,11 +1182,13 @@ module tb;
         fixed_queue = VideoClass * (NumQueues / NumClasses);
         @(negedge clk);
         force_request_cycle = cycle + 3;
-        force_pop_cycle = force_request_cycle + offset;
+        // Granted a cycle before its check against the slack
+        force_pop_cycle = force_request_cycle + offset - 1;
         force_pop_queue = 0;
+        force_pop_pending = 1;
         wait_arrivals();
         wait_cycles(8);
-        force_pop_cycle = -1;
+        force_pop_pending = 0;
         default_traffic();
         drain($sformatf("pop at %0d cycles from a decision wanting %0d cells", offset, wanted));
       end
@@ -1196,6 +1271,114 @@ module tb;
     end
   endtask
 
+  // Walk steps at every cycle from two after to three before a pop request on
+  // the walked queue, then commits that meet a link still to come and a pushout
+  // run. The walk guard holds the pop back where its stage would meet the step,
+  // no link or unlink may meet the walk, and the class counters end as the
+  // model's.
+  task automatic phase_walk_race();
+    pool_t p[NumClasses];
+    int m[NumQueues];
+    int m_next[NumQueues];
+    int race_queues[$];
+    int per_class = NumQueues / NumClasses;
+    reset_config(p, m);
+    for (int k = 0; k < NumClasses; k++) begin
+      p[k] = '{
+          lossless: 0,
+          pushout: 0,
+          alpha: AlphaMax,
+          reserve: 0,
+          headroom: 0,
+          xoff: 0,
+          xon: 0
+      };
+    end
+    race_queues.push_back(NumQueues - 1);
+    race_queues.push_back(NumQueues / 2);
+    default_traffic();
+    pct_pop = 0;
+    commit(p, m);
+
+    // Pops
+    foreach (race_queues[i]) begin
+      int q = race_queues[i];
+      for (int offset = -2; offset <= 3; offset++) begin
+        default_traffic();
+        fill_class(q, CellBytes, model.settled_occupancy(model.map[q]) + 3);
+        m_next = m;
+        m_next[q] = (m[q] == 0) ? 1 : 0;
+        walk_race_queue = q;
+        walk_race_offset = offset;
+        walk_race_armed = 1;
+        commit(p, m_next);
+        if (walk_race_armed) begin
+          fail("the walk guard never rose, so no pop was placed around the walk");
+          walk_race_armed = 0;
+        end
+        while (force_pop_pending) @(negedge clk);
+        $display("walk race: queue %0d read %0d cycles after the pop request, granted %0d after",
+                 q, offset, force_pop_granted - force_pop_cycle);
+        m = m_next;
+        drain($sformatf("walk step on queue %0d at %0d cycles from a pop", q, offset));
+      end
+    end
+
+    // Links: the commit comes while an admitted packet waits to be written and linked
+    for (int delay = 0; delay <= 6; delay++) begin
+      int q = race_queues[1];
+      default_traffic();
+      pct_pop = 0;
+      pct_discard = 0;
+      write_fixed = 6;
+      length_mode = 1;
+      fixed_length = CellBytes;
+      fixed_queue = q;
+      arrivals_left = 1;
+      while (!model.busy) @(negedge clk);
+      wait_cycles(delay);
+      m_next = m;
+      m_next[q] = (m[q] == 0) ? 1 : 0;
+      commit(p, m_next);
+      m = m_next;
+      default_traffic();
+      drain($sformatf("commit %0d cycles after a request that links later", delay));
+    end
+
+    // Unlinks: the commit comes while a video arrival is decided and evicts
+    if (NumClasses > 2) begin
+      p[VideoClass].pushout = 1;
+      default_traffic();
+      pct_pop = 0;
+      commit(p, m);
+      for (int delay = 0; delay <= 4; delay++) begin
+        int victims_before;
+        default_traffic();
+        pct_unlink_ready = 100;
+        pct_pop = 0;
+        fill_class(0, CellBytes, model.settled_occupancy(model.map[0]) + 2);
+        fill_class(VideoClass * per_class, CellBytes, NumCells - model.settled_occupancy(
+                   model.map[0]));
+        victims_before = model.victims_total;
+        length_mode = 1;
+        fixed_length = CellBytes;
+        fixed_queue = VideoClass * per_class;
+        arrivals_left = 1;
+        while (!model.busy) @(negedge clk);
+        wait_cycles(delay);
+        m_next = m;
+        m_next[0] = (m[0] == 0) ? 1 : 0;
+        commit(p, m_next);
+        m = m_next;
+        if (model.victims_total == victims_before) begin
+          fail($sformatf("commit %0d cycles into a run: the arrival evicted nothing", delay));
+        end
+        default_traffic();
+        drain($sformatf("commit %0d cycles into a pushout run", delay));
+      end
+    end
+  endtask
+
   // Audio with small thresholds, so pause rises and falls many times
   task automatic phase_pause();
     pool_t p[NumClasses];
@@ -1249,6 +1432,11 @@ module tb;
     arrivals_left = 0;
     force_request_cycle = -1;
     force_pop_cycle = -1;
+    force_pop_pending = 0;
+    walk_race_armed = 0;
+    stage_op = StageNone;
+    walk_guard_last = 0;
+    apply_due = 0;
     commit_open = 0;
     default_traffic();
     cfg.ing_pending = 1'b0;
@@ -1271,6 +1459,7 @@ module tb;
     phase_refused(8);
     phase_backstop();
     phase_pause();
+    phase_walk_race();
     phase_random(24, arrivals);
 
     $display("decisions: %0d admitted, %0d by pushout, %0d dropped, %0d victims",
@@ -1278,8 +1467,9 @@ module tb;
              model.decisions[OutcomeDrop], model.victims_total);
     $display("events: %0d pops refused by slack, %0d link waits, %0d credits during runs",
              count_slack_refused, count_link_held, count_credit_in_run);
-    $display("events: %0d unlinks refused, %0d walk moves, %0d pops during walks",
-             count_unlink_refused, count_walk_moves, count_walk_pop);
+    $display(
+        "events: %0d unlinks refused, %0d walk moves, %0d pops during walks, %0d held by the guard",
+        count_unlink_refused, count_walk_moves, count_walk_pop, count_walk_held);
     $display("events: %0d speculative unlinks not confirmed", count_unconfirmed);
     $display("events: %0d pause rises, %0d falls, %0d counter checks, %0d decisions with F < 0",
              count_pause_rise, count_pause_fall, count_quiet_checks, count_negative_free);
