@@ -1,4 +1,4 @@
-// Checker of admission: request handshake, class counters, holds and the end of a run
+// Checker of admission: request handshake, class counters, holds, runs and the walk guard
 module utm_admit_sva
   import utm_pkg::*;
 (
@@ -30,6 +30,17 @@ module utm_admit_sva
     input class_t credit_class,
     input pkt_cells_t credit_cells,
     input logic run_done,
+    input logic decide,
+    input logic [NumClasses-1:0] victim_classes,
+    input logic link_done,
+    input queue_t link_queue,
+    input logic pop_done,
+    input queue_t pop_queue,
+    input logic unlink_done,
+    input logic guarding,
+    input logic walking,
+    input logic walk_guard,
+    input queue_t walk_queue,
     input logic [PauseWidth-1:0] pause_tx
 );
 
@@ -150,6 +161,78 @@ module utm_admit_sva
   a_done_with_victim :
   assert property (@(posedge clk) disable iff (!rst_n) run_done |-> credit_valid);
 
+  // The answer of a run admits only once the shortfall is gone, s <= F with the
+  // last victim returned
+  a_run_answer_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   resp_valid && resp_admit && running |-> need <= free_after);
+
+  // Pushout may offer its candidate in the decision cycle because nothing moved
+  // the victim classes at the end of the accept cycle: no queue operation on
+  // them is strobed now and their occupancy is as it was.
+  count_t occupancy_q[NumClasses];
+  logic [NumClasses-1:0] view_still;
+
+  always_ff @(posedge clk) begin
+    occupancy_q <= occupancy;
+  end
+
+  always_comb begin
+    for (int k = 0; k < NumClasses; k++) begin
+      view_still[k] = !victim_classes[k] || (occupancy[k] == occupancy_q[k] &&
+          !(link_done && queue_class[link_queue] == class_t'(k)) &&
+          !(pop_done && queue_class[pop_queue] == class_t'(k)));
+    end
+  end
+
+  a_decide_pushout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   decide |-> deciding && arrival_pushout && victim_classes == allowed_hold);
+  a_decide_view_still :
+  assert property (@(posedge clk) disable iff (!rst_n) decide |-> &view_still && !unlink_done);
+
+  // Walk guard: up in the cycle before the first step and in every step, and
+  // never otherwise. A queue's class changes at the end of the cycle after the
+  // step that reads it, so the guard must have named that queue in the step and
+  // covered it in the cycle before, which keeps every pop of it away from the
+  // two cycles whose stage would meet the move. A pop strobe therefore finds its
+  // queue in the class of its stage cycle.
+  logic [2:0] guard_history;
+  queue_t guard_queue_history[3];
+  class_t queue_class_q[NumQueues];
+  logic [NumQueues-1:0] change_guarded;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      guard_history <= '0;
+    end else begin
+      guard_history <= {guard_history[1:0], walk_guard};
+    end
+    guard_queue_history[0] <= walk_queue;
+    guard_queue_history[1] <= guard_queue_history[0];
+    guard_queue_history[2] <= guard_queue_history[1];
+    queue_class_q <= queue_class;
+  end
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      change_guarded[q] = queue_class[q] == queue_class_q[q] ||
+          (guard_history[1] && guard_queue_history[1] == queue_t'(q) && guard_history[2] &&
+           (guard_queue_history[2] == queue_t'(q) ||
+            queue_t'(guard_queue_history[2] + 1'b1) == queue_t'(q)));
+    end
+  end
+
+  a_guard_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_guard == (guarding || walking));
+  a_guard_first_step :
+  assert property (@(posedge clk) disable iff (!rst_n) guarding |-> walk_queue == '0);
+  a_guard_before_change :
+  assert property (@(posedge clk) disable iff (!rst_n) counted |-> &change_guarded);
+  a_pop_class_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   counted && pop_done |-> queue_class[pop_queue] == queue_class_q[pop_queue]);
+
   // Pause only for lossless classes
   logic [PauseWidth-1:0] pause_allowed;
 
@@ -192,5 +275,16 @@ bind utm_admit utm_admit_sva u_admit_sva (
     .credit_class   (po.credit_class),
     .credit_cells   (po.credit_cells),
     .run_done       (po.done),
+    .decide         (po.decide),
+    .victim_classes (po.victim_classes),
+    .link_done      (qstate.link_done),
+    .link_queue     (qstate.link_queue),
+    .pop_done       (qstate.pop_done),
+    .pop_queue      (qstate.pop_queue),
+    .unlink_done    (qstate.unlink_done),
+    .guarding       (state == Guard),
+    .walking        (state == Walk),
+    .walk_guard     (cls.walk_guard),
+    .walk_queue     (cls.walk_queue),
     .pause_tx       (pause_tx)
 );
