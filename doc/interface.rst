@@ -273,8 +273,8 @@ Three rules keep ``F`` and ``E`` defined while a run is under way.
 
 * Links into queues of classes below ``c`` that are not lossless wait until the
   run ends, so no tail moves under the run. The wait starts when admission
-  takes the request of a pushout-class arrival, a cycle or two before the
-  decision, and ends with the decision when no run is needed.
+  takes the request of a pushout-class arrival, the cycle before the decision,
+  and ends with the decision when no run is needed.
 * Releases and discards during a run return their cells to the free list at
   once, but their credits to ``O_k`` and ``I_k`` are applied in the cycle the run
   ends, before the next admission decision.
@@ -286,8 +286,15 @@ Three rules keep ``F`` and ``E`` defined while a run is under way.
   refused and the scheduler decides again. Pops accepted in the cycles just
   before the decision are taken out of ``E(c)`` before it is compared.
 
-A run takes at most two cycles per victim. A 64-byte arrival that evicts one
-64-byte packet is decided within the four cycles of its own beats.
+A run is fast enough for a storm of 64-byte video arrivals. When admission
+takes a request in cycle ``A``, it decides in ``A+1``, and a run that needs one
+victim answers in ``A+3``. The next request can then be taken in ``A+4``, so a
+64-byte arrival that evicts one 64-byte packet is taken every four cycles,
+within the four cycles of its own beats. Each further victim adds at most two
+cycles, unless a pop takes the chosen packet first. To reach this, pushout may
+start to unlink its candidate in the decision cycle, before the decision is
+known. That unlink takes effect only if the run is needed, and otherwise it
+has no effect at the ports or on any counter.
 
 Scheduling
 ----------
@@ -352,15 +359,21 @@ cycle is free within the stated window.
    Link of an admitted packet                           Some cycle after its last beat is accepted. It is in
                                                         the queue no later than 24 cycles after that beat
                                                         when no link waits on a run and the egress idles.
-   Release of a packet that left                        Its cells and credit return between the cycle it is
-                                                        chosen and 2 cycles after its last beat is accepted
-                                                        at the egress. A packet is chosen no earlier than the
-                                                        cycle in which the unsent beats of the packets before
-                                                        it fall to ``LOOKAHEAD``.
+   Release of a packet that left                        Its cells return between the cycle it is chosen and
+                                                        2 cycles after its last beat is accepted at the
+                                                        egress, and its credit reaches ``O_k`` and ``I_k`` one
+                                                        cycle later, or when a run ends (see Pushout). A
+                                                        packet is chosen no earlier than the cycle in which
+                                                        the unsent beats of the packets before it fall to
+                                                        ``LOOKAHEAD``.
    Scheduling decision                                  Within 8 cycles of the request when a class is
                                                         eligible, and the first beat is presented within 8
                                                         more cycles.
    Discard credit                                       Applied before the next admission decision.
+   Pushout run                                          Answered in ``A+3`` for a request taken in ``A`` that
+                                                        needs one victim. Each further victim adds at most
+                                                        2 cycles unless a pop takes the chosen packet first.
+   Request after an answer                              May be taken in the cycle after the answer.
    XOFF and XON                                         One cycle after the occupancy change.
    ===================================================  =======================================================
 
@@ -378,9 +391,16 @@ Requests that meet
    Link and pop on one queue                     Executed one after the other. A pop after the link sees the
                                                  new packet. The order is free.
    Link into a victim class and a run            The link waits until the run ends.
-   Release and admission                         The credit is seen by a decision that starts at least 2
-                                                 cycles after it, except during a run (see Pushout). The
-                                                 order is otherwise free.
+   Release and admission                         The credit is seen by a decision whose request is taken at
+                                                 least 2 cycles after the release, except during a run (see
+                                                 Pushout). The order is otherwise free.
+   Pop and the map walk on one queue             The pop waits while the walk reads that queue or the queue
+                                                 before it, and is then accepted. The packet leaves charged
+                                                 to the class its queue had when the pop was accepted.
+   Link or eviction and the map walk             They cannot meet. The walk starts only when no admitted
+                                                 packet is still being written or waits to link and no
+                                                 decision or run is open, and no request is taken until it
+                                                 ends.
    COMMIT and traffic                            Applied at the boundaries in Configuration. No packet is
                                                  charged to one class and credited to another.
    Counter event and a read of that counter      A read includes every event of the cycles before its access
@@ -412,13 +432,15 @@ headrooms, XOFF and XON) are applied at the next admission boundary, when no
 decision or run is in progress. Admission then holds new arrivals
 (``s_axis_tready`` falls once the beat FIFO fills), waits until no admitted
 packet is still being written, applies the pool fields, and walks the queues
-in order, one per cycle. In the cycle the walk reaches a queue whose class
-changes, it moves the cells of the packets linked in that queue from the old
-class's occupancy to the new one's and switches the queue's active class, so
-links, pops and the scheduler never see a class that disagrees with the
-counters. A packet being read keeps the class it was charged to until it is
-released. A moved queue keeps its deficit. The first arrival after the walk
-is decided with the new values.
+in order, one per cycle. The walk reads a queue in one cycle and, at the end
+of the next, moves the cells of the packets linked in that queue from the old
+class's occupancy to the new one's and switches the queue's active class
+together, so links, pops and the scheduler never see a class that disagrees
+with the counters. From the cycle before the walk reads queue 0 until it has
+read the last queue, a pop of the queue being read or of the queue after it
+waits, at most three cycles in a row. A packet being read keeps the class it
+was charged to until it is released. A moved queue keeps its deficit. The first
+arrival after the walk is decided with the new values.
 
 Registers
 ---------
