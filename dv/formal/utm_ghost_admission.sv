@@ -81,8 +81,9 @@ module utm_ghost_admission
     end
   end
 
-  // A run may name its first victim in the cycle it starts
-  assign run_now = run_active || po.start;
+  // A run may name its first victim in the cycle it starts, or in the decision
+  // cycle before it, where pushout offers the unlink before the decision is known
+  assign run_now = run_active || po.start || (pending && po.decide);
   assign run_class_now = run_active ? run_class : arrival_class;
 
   // Pushout run from start to done
