@@ -4,7 +4,13 @@ Design review
 The plan of the block was reviewed before any RTL was written, by readers who
 had no part in it and had only the requirements and the plan. They worked
 concrete cases through it and reported the faults they could show. A second
-reading of the plan later added four cases (S1 to S4). The table keeps each
+reading of the plan later added four cases (S1 to S4). The admission pipeline
+was changed later so that a one-victim pushout run answers in time for a
+64-byte arrival every four cycles, and the map walk holds pops of the queue it
+moves. That change was read the same way before its RTL, by a reader with no
+part in it who had the requirements, the specification and the change, and it
+added three cases (P1 to P3). W1 is the fault that the change fixes, found by
+the proofs of make formal rather than by a reading. The table keeps each
 case, the fix that went into the plan and the specification, and the test or
 run that covers it. Test names are those of the test list, and a run is named
 by its make target.
@@ -46,7 +52,7 @@ by its make target.
    10    A shaper that adds, caps and debits in one cycle    serious   Compare against burst minus rate precomputed, fold     make synth (the scheduler meets the clock; see README)
          takes about 2.5 ns at the slow corner.                        the debit in with a compressor, one carry chain per
                                                                        cycle.
-   11    A packet being written whose queue was remapped     serious   Covered by the fix of finding 3.                       not covered: no test commits a map while a run waits
+   11    A packet being written whose queue was remapped     serious   Covered by the fix of finding 3.                       top_map_commit_in_run
          links during a run and shrinks F + E, so the run
          hangs.
    12    The headroom budget omitted the beats waiting in    minor     The budget counts the 16-beat FIFO. Holds stop the     top_xoff_map_commit
@@ -61,4 +67,19 @@ by its make target.
    S4    Audio misses its latency at 100 Mb/s behind a long  serious   Only classes with the PORT_EARLY bit (audio) pass the  top_audio_behind_control_100m
          network-control packet that was chosen at the                 port bucket from minus the overhead. The bound
          early port threshold.                                         holds for a port burst of zero.
+   P1    A run's next victim is offered in the cycle the     serious   The next candidate is registered with its class's      admit_unit (second victim of one class), utm_admit_sva (a run
+         one before it is credited, so its class's excess              excess less the victim before it and with the          answers only when its shortfall is gone), top_video_storm (runs
+         is read before that credit and the run can end                shortfall left, and the next check uses those.         of two and four victims)
+         with the arrival not fitting.
+   P2    The speculative first victim is chosen from the     serious   Every event that changes a victim class is held from   top_pushout, top_pushout_tail_arriving, utm_admit_sva (the
+         state of the accept cycle, and an event landing at            the accept cycle (links, pops, credits), so the        decision cycle sees the view of the accept cycle)
+         the end of that cycle (a link or a release) makes             candidate and the decision see one view.
+         it the wrong class.
+   P3    A pop of the next victim's queue in the cycle       minor     An unlink is not held off by a pop of its queue in     qmgr_unit, qmgr_unit_small (an unlink right behind a pop of
+         before holds that queue, so the victim waits and              the pop's descriptor cycle. It keeps its checks with   one to three packets)
+         the run takes three cycles for it.                            and without the pop and picks one by its outcome.
+   W1    A map walk step reaching a queue between a pop's    serious   The walk reads a queue and moves its cells a cycle     top_map_walk_offsets, admit_unit (walk near a pop), make formal
+         grant and its strobe moves the popped packet's                later, and pops of the queue being read and of the     (fit:unfit, fit:counts)
+         cells to the new class while its release credits              next one wait while the walk reads them.
+         the old one, so the class counters drift.
    ====  ==================================================  ========  =====================================================  ============================================================
