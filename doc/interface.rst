@@ -403,9 +403,11 @@ Requests that meet
                                                  ends.
    COMMIT and traffic                            Applied at the boundaries in Configuration. No packet is
                                                  charged to one class and credited to another.
-   Counter event and a read of that counter      A read includes every event of the cycles before its access
-                                                 phase. An event in the access cycle itself may or may not be
-                                                 included.
+   Counter or occupancy change and a read of     A read includes every change of the cycles before its access
+   that register                                 phase and none of the cycles after the one with PREADY high. A
+                                                 change in a cycle of the access phase may or may not be included.
+                                                 The events that change each register are listed under
+                                                 Registers.
    New error and a clear of its bit              The bit stays set.
    Occupancy change and HWM_CLEAR                The mark takes the occupancy after the change.
    ===========================================  ===============================================================
@@ -531,13 +533,45 @@ Each queue ``q`` has six counter words at ``0x400 + 0x20 q``.
    0x14    PUSH_HI     RO      7:0 latched high bits
    ======  ==========  ======  =====================================================
 
-The counters are 40 bits and wrap. A read of any ``_LO`` word latches bits 39:32
-of the same counter in one shared holding register, and a read of any ``_HI``
-word returns that register, so software reads ``_LO`` and then ``_HI`` of one
-counter. Every event is counted, also when an enqueue, a drop and a pushout of
-one queue fall in the same cycle. The high-water marks hold the largest
-occupancy seen since reset or the last HWM_CLEAR, which sets each mark to the
-current occupancy. LENGTH_ERRORS and CLASS_MISMATCH wrap at 32 bits.
+The counters are 40 bits and wrap. A read of any ``_LO`` word returns bits 31:0
+and latches bits 39:32 of the same value in one shared holding register, and a
+read of any ``_HI`` word returns that register. Software reads ``_LO`` and then
+``_HI`` of one counter and gets the counter as it was at the ``_LO`` read. Every
+event is counted, also when an enqueue, a drop and a pushout of one queue fall
+in the same cycle. LENGTH_ERRORS and CLASS_MISMATCH wrap at 32 bits.
+
+Each counter and occupancy changes in the cycle of the event that the table
+below names. Admission, Pushout and the timing relations say when these events
+happen.
+
+.. table:: Events behind the counters and occupancies
+
+   ====================  ==========================================================================
+   Register              Changes when
+   ====================  ==========================================================================
+   ENQ                   the packet is linked into its queue
+   DROP                  admission refuses the packet, the packet is dropped for its declared
+                         length, or the discard of a packet with a length error returns its charge
+   PUSH                  the victim is evicted
+   ``O_k``               a packet of class ``k`` is charged (at its decision, or when its run
+                         ends), a victim of class ``k`` is evicted, the credit of a release or a
+                         discard is applied (at the end of a run under way), and the walk moves a
+                         queue's cells into or out of class ``k``
+   ``T``                 as the sum of every ``O_k``, so a move of the walk leaves it unchanged
+   ====================  ==========================================================================
+
+The occupancy fields show ``O_k`` and ``T`` as admission uses them, so a credit
+that waits for the end of a run is not yet in them. Both fields of one
+occupancy register are read in the same cycle, and the mark is never below the
+occupancy beside it. A mark holds the largest value that its occupancy had at
+the end of any cycle since reset or the last HWM_CLEAR. HWM_CLEAR sets every
+mark to the occupancy of the cycle in which the write takes effect, a cycle of
+its access phase. For example, a class that held 300 cells, rose to 340 and fell
+to 200 before a read shows 200 with a mark of 340, and after HWM_CLEAR it shows
+200 with a mark of 200.
+
+A read of PAUSE returns ``pause_tx`` and ``pause_rx`` as they were in the cycle
+before its access phase or in a cycle of the access phase.
 
 Errors
 ------

@@ -13,8 +13,10 @@ Testbench
 ---------
 
 The files sit in ``dv/tb``. ``tb_top`` instantiates the block, the clock and the
-reset, picks the test named by ``+UTM_TEST=name`` and checks that every output
-is low from the second cycle of a reset and known outside it.
+reset, and picks the test named by ``+UTM_TEST=name``. It checks that
+``s_axis_tready``, ``m_axis_tvalid``, PREADY and PSLVERR are low in every cycle
+of a reset, ``pause_tx`` and ``irq`` from its second cycle on, and that every
+control output is known outside it.
 
 .. table:: Bus-functional models
 
@@ -76,6 +78,39 @@ them, because a chosen packet may be released at once. With the egress quiet
 (``pause_rx`` high or nothing to send) every decision is exact. Releases only
 cross decisions in the random-traffic tests and at slow port rates.
 
+Registers read while traffic runs are settled the same way. The model waits
+until every decision, egress packet and release that could come before the
+read is known, and then gives each event behind the register a window of
+cycles from what the ports showed.
+
+.. table:: Windows of the events behind the counters and occupancies
+
+   ====================  ===========================================================================
+   Event                 Window
+   ====================  ===========================================================================
+   Link (ENQ)            From the cycle after the last beat to the cycle before the packet is
+                         presented. While it has not been presented, up to 40 cycles after the
+                         last beat, or the end of a run that holds it.
+   Drop, charge          The decision window of the packet plus 16 cycles, and two cycles for
+                         each victim of its run.
+   Eviction (PUSH)       The same window, of the arrival that evicts.
+   Discard credit        From the decision to 16 cycles after the later of the decision and the
+                         last beat, or the end of a run under way.
+   Release               From the first cycle in which the packet can have been chosen to three
+                         cycles after its last beat at the egress, which leaves a cycle for the
+                         credit to follow the cells, or the end of a run under way.
+   Walk                  From the write of COMMIT to the read that finds PENDING low.
+   ====================  ===========================================================================
+
+A counter read must lie between the events whose window ended before its
+access phase and those whose window began by the cycle with PREADY high. An
+occupancy read is bounded the same way, with each event counted on the side that
+gives the smallest and the largest value. A mark must be at least the largest
+smallest-possible occupancy at the end of a cycle since the marks restarted,
+at most the largest largest-possible one, and never below the occupancy read
+beside it. Every branch outside a window is dropped, and a read that fits no
+branch fails the test.
+
 Checks
 ------
 
@@ -93,10 +128,13 @@ Checks
                                  the model, through the counters.
    Counters and occupancies      ENQ, DROP, PUSH (40 bits, low then high word),
                                  CLASS_OCCUPANCY, TOTAL_OCCUPANCY, LENGTH_ERRORS
-                                 and CLASS_MISMATCH at quiet points and at the
-                                 end. DROP and PUSH also at random points during
-                                 traffic. High-water marks lie between the
-                                 occupancy and the model's peak.
+                                 and CLASS_MISMATCH exactly at quiet points and
+                                 at the end. Every ENQ, DROP and PUSH counter and
+                                 every occupancy with its mark also against its
+                                 window at random points during traffic, in
+                                 random_backpressure, map_rewrite, reset_traffic,
+                                 random_init and full_buffer. Marks against their
+                                 window at every read.
    Errors and interrupt          ERROR bits and ``irq`` against IRQ_ENABLE,
                                  write one to clear.
    XOFF                          At quiet points ``pause_tx`` is high at or above
@@ -111,6 +149,15 @@ Checks
    Protocol                      TVALID held with stable beat, no gap inside a
                                  packet, PREADY within three cycles, outputs low
                                  in reset.
+   First cycle after a reset     A first beat offered from that cycle and taken
+                                 within 16 cycles. An APB access whose setup
+                                 phase is that cycle (a read of ID, a read of
+                                 PAUSE, or a write of IRQ_ENABLE that reads back),
+                                 in turn. ``pause_rx`` driven to a new pattern
+                                 from that cycle for 64 cycles, seen in PAUSE and
+                                 by the scheduler check. ``m_axis_tvalid`` low
+                                 until a packet that arrived after the reset has
+                                 its last beat in.
    ============================  ================================================
 
 Cover points
@@ -163,7 +210,8 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
    ===========================  ==========================================================  ===============================
    smoke                        Twelve packets on one queue                                 every packet out and checked
    random_backpressure          1,500 random packets on all queues, random TREADY and       decisions with several outcomes,
-                                valid gaps, buffer overloaded, TUSER class mismatches       mid-traffic reads
+                                valid gaps, buffer overloaded, TUSER class mismatches,      mid-traffic reads and an
+                                HWM_CLEAR in traffic                                        HWM_CLEAR in traffic
    length_errors                Declared length under 64 and over 9,216, TLAST early and    LENGTH_ERRORS, ERROR bit, irq
                                 late, wrong last TKEEP, among good packets of one queue
    full_buffer                  Fill past every pool with the egress paused, drain, fill    threshold, no-room and lossless
@@ -172,8 +220,9 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
                                 of the only packet of a queue (150 times)                   decision
    packet_sizes                 64 to 96, 120 to 136 and 9,184 to 9,216 bytes, 1,500 and    every last-beat fill
                                 1,518
-   reset_traffic                Reset in mid-traffic three times, then an ingress beat,     ID read in the first cycle,
-                                an APB read and TREADY in the first cycle after             beat taken in that cycle
+   reset_traffic                Reset in mid-traffic three times, then an access on every   every first-cycle check,
+                                port in the first cycle after it, with reads in traffic     mid-traffic reads
+                                across the resets
    random_init                  Random start state of every flop and RAM, short reset       reset values, traffic after
    map_rewrite                  Two map COMMITs under traffic, one with packets waiting     occupancy per class after the
                                                                                             walk
@@ -299,7 +348,12 @@ Limits
   At 100 Mb/s the lower classes run.
 * The scheduler checks are bounded, not exact. The choice of the next queue is
   not predicted, only the rules above and the measured shares.
-* High-water marks are checked as bounds, not exact values.
+* High-water marks, and occupancies read in traffic, are checked against
+  windows, not exact values.
+* The Clock and reset section of the specification lets ``s_axis_tready`` be
+  low in the first cycle after a reset. The design raises it in the second
+  cycle, so the first beat is taken one cycle later than the port allows. The
+  test takes the beat when it comes, within 16 cycles.
 * CLASS_MISMATCH and LENGTH_ERRORS are checked as ranges where the
   specification leaves the count open (see below).
 * A length-error discard cannot be made to end inside the run of a later
@@ -372,7 +426,5 @@ Open questions on the specification
   including those with a declared length error. The model accepts both.
 * It is not stated whether a packet refused by admission that also has a wrong
   TLAST or TKEEP counts as a length error. The model accepts both.
-* "While rst_n is low ... are low" could include the first cycle of a
-  synchronous reset. The testbench checks outputs from the second cycle.
 * The latency target says "leaves". The tests measure from the last ingress
   beat to the first egress beat presented.

@@ -49,15 +49,17 @@ module tb_top;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Outputs held low from the first edge that samples the reset
+  // No port takes or offers a transfer in any cycle of a reset, and the
+  // registered outputs are low from the cycle after its first edge
   always @(posedge clk) begin
     if (ctrl.rst_n !== 1'b1) begin
-      if (reset_cycles > 0 && (s_axis.tready !== 1'b0 || m_axis.tvalid !== 1'b0 ||
-                               apb.pready !== 1'b0 || apb.pslverr !== 1'b0 ||
-                               ctrl.pause_tx !== 8'h00 || ctrl.irq !== 1'b0))
-        fail($sformatf({"outputs in reset: s_axis_tready %b, m_axis_tvalid %b, pready %b, ",
-                        "pslverr %b, pause_tx %b, irq %b"}, s_axis.tready, m_axis.tvalid,
-                       apb.pready, apb.pslverr, ctrl.pause_tx, ctrl.irq));
+      if (s_axis.tready !== 1'b0 || m_axis.tvalid !== 1'b0 || apb.pready !== 1'b0 ||
+          apb.pslverr !== 1'b0)
+        fail($sformatf("reset cycle %0d: s_axis_tready %b, m_axis_tvalid %b, pready %b, pslverr %b",
+                       reset_cycles + 1, s_axis.tready, m_axis.tvalid, apb.pready, apb.pslverr));
+      if (reset_cycles > 0 && (ctrl.pause_tx !== 8'h00 || ctrl.irq !== 1'b0))
+        fail($sformatf("reset cycle %0d: pause_tx %b, irq %b", reset_cycles + 1, ctrl.pause_tx,
+                       ctrl.irq));
       reset_cycles <= reset_cycles + 1;
     end else begin
       reset_cycles <= 0;

@@ -3,6 +3,11 @@ package utm_env_pkg;
   import utm_pkg::*;
   import utm_tb_pkg::*;
 
+  // Cycles that pause_rx keeps the pattern of the first cycle after a reset,
+  // and by which the beat offered from that cycle must be taken
+  localparam int PauseAfterReset = 64;
+  localparam int FirstBeatLimit = 16;
+
   // Switch ingress: AXI4-Stream master with TUSER on the first beat
   class utm_ingress_bfm;
     virtual utm_axis_if #(.UserWidth(InUserWidth)) vif;
@@ -296,6 +301,7 @@ package utm_env_pkg;
     logic [7:0] value = 0;
     logic [7:0] random_classes = 0;
     int toggle_percent = 2;
+    bit held;
 
     function new(virtual utm_ctrl_if ctrl, utm_model model, utm_random rng);
       this.ctrl = ctrl;
@@ -316,7 +322,7 @@ package utm_env_pkg;
             if (rng.chance(toggle_percent)) next[k] = !next[k];
           end
         end
-        ctrl.pause_rx <= next;
+        if (!held) ctrl.pause_rx <= next;
       end
     endtask
   endclass
@@ -333,6 +339,7 @@ package utm_env_pkg;
     int idle_max = 3;
     longint last_access;
     longint access_phase;
+    longint access_end;
 
     function new(virtual utm_apb_if vif, virtual utm_ctrl_if ctrl, utm_random rng);
       this.vif = vif;
@@ -351,12 +358,19 @@ package utm_env_pkg;
       vif.pprot <= 0;
     endfunction
 
-    // One transfer; the setup phase is driven right after the edge that the
-    // task starts on, so a caller can place it in a chosen cycle
     task transfer(bit write, int address, int data, bit [3:0] strobe, output int read_data,
                   output bit error, input bit idle = 1);
-      int waited = 0;
       lock.get();
+      access(write, address, data, strobe, read_data, error, idle);
+      lock.put();
+    endtask
+
+    // One transfer by a caller that holds the lock. The setup phase is driven
+    // right after the edge that the task starts on, so a caller can place it
+    // in a chosen cycle.
+    task access(bit write, int address, int data, bit [3:0] strobe, output int read_data,
+                output bit error, input bit idle = 1);
+      int waited = 0;
       if (idle) repeat (rng.range(0, idle_max)) @(posedge vif.clk);
       vif.psel <= 1;
       vif.penable <= 0;
@@ -380,9 +394,9 @@ package utm_env_pkg;
       if (!write && !error && $isunknown(vif.prdata))
         fail($sformatf("APB read of %h returns unknown bits", address));
       last_access = cycle;
+      access_end = cycle;
       vif.psel <= 0;
       vif.penable <= 0;
-      lock.put();
     endtask
   endclass
 
@@ -402,7 +416,10 @@ package utm_env_pkg;
     bit stop_sources;
     bit saw_xoff[NumClasses];
     bit first_cycle_ok;
+    int first_cycle_resets;
     bit probing = 1;
+    bit sweeping;
+    utm_random read_rng;
     std::semaphore counter_lock;
 
     function new(string name, longint unsigned seed, virtual utm_axis_if #(.UserWidth(InUserWidth)) in_vif,
@@ -420,6 +437,7 @@ package utm_env_pkg;
       apb = new(apb_vif, ctrl, streams[3]);
       shadow = new();
       counter_lock = new(1);
+      read_rng = new(seed + 1);
       watchdog = 2_000_000;
     endfunction
 
@@ -455,9 +473,6 @@ package utm_env_pkg;
     task probe();
       forever begin
         probe_t request;
-        int value;
-        bit error;
-        longint requested_epoch;
         @(posedge ctrl.clk);
         if (!probing || model.probe_requests.size() == 0 || ctrl.rst_n !== 1'b1) continue;
         request = model.probe_requests[0];
@@ -465,33 +480,123 @@ package utm_env_pkg;
           if (model.probe_requests[i].after < request.after) request = model.probe_requests[i];
         while (cycle < request.after) @(posedge ctrl.clk);
         foreach (model.probe_requests[i]) begin
-          if (model.probe_requests[i].queue == request.queue && model.probe_requests[i].push == request.push) begin
+          if (model.probe_requests[i].kind == request.kind && model.probe_requests[i].index == request.index) begin
             request = model.probe_requests[i];
             model.probe_requests.delete(i);
             break;
           end
         end
-        requested_epoch = model.epoch;
         while (cycle < request.after) @(posedge ctrl.clk);
-        counter_lock.get();
-        apb.transfer(0, RegCounterBase + RegCounterStride * request.queue + (request.push ? 'h10 : 'h08),
-                     0, 4'h0, value, error, 0);
-        request.t = apb.access_phase;
-        counter_lock.put();
-        request.value = longint'(unsigned'(value));
-        if (error) fail($sformatf("counter read of queue %0d ends with PSLVERR", request.queue));
-        else if (model.epoch == requested_epoch) model.probe_results.push_back(request);
+        read_in_traffic(request, 0);
       end
+    endtask
+
+    function int read_address(read_kind_e kind, int index);
+      case (kind)
+        ReadEnqueue: return RegCounterBase + RegCounterStride * index;
+        ReadDrop: return RegCounterBase + RegCounterStride * index + 'h08;
+        ReadPushout: return RegCounterBase + RegCounterStride * index + 'h10;
+        ReadClass: return class_address(index, RegClassOccupancy);
+        default: return RegTotalOccupancy;
+      endcase
+    endfunction
+
+    // One read handed to the model, which settles it once the events around
+    // it are known. A counter is read low word first, which latches its high
+    // bits. A read that a reset overtakes is dropped with the state it read.
+    task read_in_traffic(probe_t request, bit idle = 1);
+      int low_word;
+      int high_word = 0;
+      bit error;
+      bit high_error = 0;
+      counter_lock.get();
+      apb.transfer(0, read_address(request.kind, request.index), 0, 4'h0, low_word, error, idle);
+      request.t = apb.access_phase;
+      request.t_end = apb.access_end;
+      if (request.kind == ReadEnqueue || request.kind == ReadDrop || request.kind == ReadPushout)
+        apb.transfer(0, read_address(request.kind, request.index) + 4, 0, 4'h0, high_word, high_error, 0);
+      counter_lock.put();
+      if (error || high_error) begin
+        fail($sformatf("read of %h in traffic ends with PSLVERR", read_address(request.kind, request.index)));
+        return;
+      end
+      if (reset_cycle >= request.t) return;
+      request.since = model.marks_from;
+      request.since_end = model.marks_from_end;
+      if (request.kind == ReadClass || request.kind == ReadTotal) begin
+        request.value = low_word & 'hFFF;
+        request.mark = (low_word >> 16) & 'hFFF;
+      end else request.value = {8'(high_word), 32'(low_word)};
+      model.probe_results.push_back(request);
+    endtask
+
+    // Every counter, occupancy and mark once a round, in a random order and
+    // at random points, while traffic runs
+    task sweep_registers(longint until_cycle, int gap = 2000);
+      probe_t all[$];
+      for (int q = 0; q < NumQueues; q++) begin
+        probe_t request;
+        request.index = q;
+        request.kind = ReadEnqueue;
+        all.push_back(request);
+        request.kind = ReadDrop;
+        all.push_back(request);
+        request.kind = ReadPushout;
+        all.push_back(request);
+      end
+      for (int k = 0; k <= NumClasses; k++) begin
+        probe_t request;
+        request.kind = (k == NumClasses) ? ReadTotal : ReadClass;
+        request.index = (k == NumClasses) ? 0 : k;
+        all.push_back(request);
+      end
+      sweeping = 1;
+      while (sweeping && cycle < until_cycle && error_count < error_limit) begin
+        all.shuffle();
+        foreach (all[i]) begin
+          if (read_rng.chance(5)) cycles(read_rng.range(1, 300));
+          while (ctrl.rst_n !== 1'b1) @(posedge ctrl.clk);
+          if (!sweeping || cycle >= until_cycle || error_count >= error_limit) break;
+          read_in_traffic(all[i]);
+        end
+        if (sweeping) cycles(read_rng.range(gap / 2, gap));
+      end
+      sweeping = 0;
+    endtask
+
+    // Ends a sweep at its next read and waits until it has stopped
+    task stop_sweep();
+      sweeping = 0;
+      counter_lock.get();
+      counter_lock.put();
+    endtask
+
+    // HWM_CLEAR, with the cycles in which the marks restart
+    task clear_marks();
+      write(RegHwmClear, 1);
+      model.marks_from = apb.access_phase;
+      model.marks_from_end = apb.access_end;
+      model.hit("marks_cleared_in_traffic");
     endtask
 
     task cycles(int count);
       repeat (count) @(posedge ctrl.clk);
     endtask
 
-    // Reset of the whole block, ending right after a rising edge; optionally
-    // an APB read of ID starts in the first cycle after it
-    task reset(int length = 8, bit first_cycle_access = 0);
+    // Reset of the whole block, ending right after a rising edge. With
+    // first_cycle set, every port is used in the first cycle after it.
+    task reset(int length = 8, bit first_cycle = 0);
+      logic [7:0] pattern = 8'(read_rng.range(1, 255));
+      int gaps = ingress.gap_percent;
+      apb.lock.get();
       model.cov.reset_cg.sample(ingress.current != null && ingress.current.started, mac.in_packet);
+      if (first_cycle) begin
+        ingress.drive_in_reset = 1;
+        ingress.gap_percent = 0;
+        if (ingress.idle()) void'(packet(read_rng.range(0, NumQueues - 1), read_rng.range(MinLenBytes, 1518)));
+        pause.held = 1;
+        ctrl.pause_rx <= ~pattern;
+      end
       ctrl.rst_n <= 0;
       @(posedge ctrl.clk);
       model.design_reset(cycle);
@@ -501,20 +606,93 @@ package utm_env_pkg;
       ctrl.rst_n <= 1;
       reset_cycle = cycle;
       model.epoch_start = cycle;
-      first_cycle_ok = 0;
-      fork
-        if (first_cycle_access) begin
-          int data;
-          bit error;
-          apb.transfer(0, RegId, 0, 4'h0, data, error, 0);
-          first_cycle_ok = data == IdValue && !error;
-          if (!first_cycle_ok)
-            note($sformatf("first-cycle read of ID returned %h, PSLVERR %0d", data, error));
+      first_cycle_ok = 1;
+      if (first_cycle) begin
+        ctrl.pause_rx <= pattern;
+        fork
+          first_cycle_egress();
+          begin
+            repeat (PauseAfterReset) @(posedge ctrl.clk);
+            pause.held = 0;
+          end
+        join_none
+        fork
+          first_cycle_apb(pattern);
+          first_cycle_ingress();
+        join
+        ingress.gap_percent = gaps;
+        first_cycle_resets++;
+      end else repeat (2) @(posedge ctrl.clk);
+      apb.lock.put();
+    endtask
+
+    // The APB access of the first cycle after a reset: a read of ID, a read
+    // of PAUSE while pause_rx holds the pattern driven from that cycle, or a
+    // write of IRQ_ENABLE that reads back
+    task first_cycle_apb(logic [7:0] pattern);
+      int data;
+      bit error;
+      case (first_cycle_resets % 3)
+        0: begin
+          apb.access(0, RegId, 0, 4'h0, data, error, 0);
+          if (error || data != IdValue) begin
+            fail($sformatf("ID read in the first cycle after reset returns %h, PSLVERR %0d", data, error));
+            first_cycle_ok = 0;
+          end
         end
-        repeat (2) @(posedge ctrl.clk);
-      join
-      if (first_cycle_access && ingress.drive_in_reset && ingress.last_start == reset_cycle + 1)
-        model.hit("ingress_beat_in_first_cycle");
+        1: begin
+          apb.access(0, RegPause, 0, 4'h0, data, error, 0);
+          if (error || data[15:0] != {pattern, 8'h00}) begin
+            fail($sformatf({"PAUSE read in the first cycle after reset returns %h, PSLVERR %0d, ",
+                            "with pause_rx %h from that cycle"}, data, error, pattern));
+            first_cycle_ok = 0;
+          end
+        end
+        default: begin
+          apb.access(1, RegIrqEnable, 5, 4'hF, data, error, 0);
+          if (!error) apb.access(0, RegIrqEnable, 0, 4'h0, data, error, 0);
+          if (error || data != 5) begin
+            fail($sformatf("IRQ_ENABLE written in the first cycle after reset reads back %h, PSLVERR %0d",
+                           data, error));
+            first_cycle_ok = 0;
+          end
+          apb.access(1, RegIrqEnable, shadow.irq_enable, 4'hF, data, error, 0);
+        end
+      endcase
+    endtask
+
+    // The beat held through the reset is offered from the first cycle after
+    // it. TREADY may be low in that cycle, but nothing else can hold the
+    // ingress of an empty block, so the beat must be taken within a few cycles.
+    task first_cycle_ingress();
+      int waited = 0;
+      do begin
+        @(posedge ctrl.clk);
+        waited++;
+      end while (!(ingress.vif.tvalid === 1'b1 && ingress.vif.tready === 1'b1) && waited < FirstBeatLimit);
+      if (waited == 1) model.hit("ingress_beat_in_first_cycle");
+      else model.hit($sformatf("ingress_beat_in_cycle_%0d", waited));
+      if (!(ingress.vif.tvalid === 1'b1 && ingress.vif.tready === 1'b1)) begin
+        fail($sformatf("the first beat after reset is not taken in %0d cycles", FirstBeatLimit));
+        first_cycle_ok = 0;
+      end
+    endtask
+
+    // The egress offers nothing until a packet that arrived after the reset
+    // can have been chosen, which is after its last beat
+    task first_cycle_egress();
+      longint sent = ingress.sent;
+      longint epoch = model.epoch;
+      repeat (100_000) begin
+        @(posedge ctrl.clk);
+        if (model.epoch != epoch || ingress.sent != sent) break;
+        if (mac.vif.tvalid !== 1'b0) begin
+          fail($sformatf("m_axis_tvalid is %b %0d cycles after reset, before any packet could be chosen",
+                         mac.vif.tvalid, cycle - reset_cycle));
+          first_cycle_ok = 0;
+          break;
+        end
+      end
     endtask
 
     // Wait until the ingress holds only packets that the source may not start
@@ -700,15 +878,11 @@ package utm_env_pkg;
       for (int k = 0; k < NumClasses; k++) begin
         read(class_address(k, RegClassOccupancy), value);
         void'(model.prune("OCCUPANCY", k, value & 'hFFF));
-        if (((value >> 16) & 'hFFF) < (value & 'hFFF))
-          fail($sformatf("class %0d high-water mark %0d is under its occupancy %0d", k,
-                         (value >> 16) & 'hFFF, value & 'hFFF));
-        if (((value >> 16) & 'hFFF) > model.highest_peak(k))
-          fail($sformatf("class %0d high-water mark %0d is over the model's peak %0d", k,
-                         (value >> 16) & 'hFFF, model.highest_peak(k)));
+        settle_mark(ReadClass, k, value);
       end
       read(RegTotalOccupancy, value);
       void'(model.prune("TOTAL", 0, value & 'hFFF));
+      settle_mark(ReadTotal, 0, value);
       read(RegLengthErrors, value);
       void'(model.prune("LENGTH_ERRORS", 0, longint'(unsigned'(value))));
       read(RegClassMismatch, value);
@@ -732,7 +906,22 @@ package utm_env_pkg;
         fail($sformatf("irq is %b with ERROR %h and IRQ_ENABLE %h", ctrl.irq, expect_error,
                        shadow.irq_enable));
       check_pause_quiet();
+      model.flush(cycle);
     endtask
+
+    // A mark read at a quiet point goes through the same window as in traffic
+    function void settle_mark(read_kind_e kind, int index, int value);
+      probe_t result;
+      result.kind = kind;
+      result.index = index;
+      result.t = apb.access_phase;
+      result.t_end = apb.access_end;
+      result.since = model.marks_from;
+      result.since_end = model.marks_from_end;
+      result.value = value & 'hFFF;
+      result.mark = (value >> 16) & 'hFFF;
+      model.probe_results.push_back(result);
+    endfunction
 
     // XOFF state against the occupancy while nothing moves
     function void check_pause_quiet();
@@ -753,6 +942,8 @@ package utm_env_pkg;
     endfunction
 
     function void report();
+      if (model.probe_results.size() > 0)
+        fail($sformatf("%0d reads in traffic were never settled", model.probe_results.size()));
       note(model.summary());
       foreach (model.covers[name]) note($sformatf("cover %s: %0d", name, model.covers[name]));
     endfunction

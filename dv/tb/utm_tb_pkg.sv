@@ -38,6 +38,8 @@ package utm_tb_pkg;
   // Model limits
   localparam int DecideMax = 64;
   localparam int LinkMax = 40;
+  localparam int DecideSlack = 16;
+  localparam int ReleaseLag = 3;
   localparam int IdleMargin = 32;
   localparam int RunCycles = 160;
   localparam int MaxBranches = 64;
@@ -353,14 +355,52 @@ package utm_tb_pkg;
   localparam int DropThreshold = 4;
   localparam int DropTotal = 5;
 
-  // A counter read requested by the model, and its result
+  // Registers that are read while traffic runs
+  typedef enum int {
+    ReadEnqueue,
+    ReadDrop,
+    ReadPushout,
+    ReadClass,
+    ReadTotal
+  } read_kind_e;
+
+  // A read in traffic, requested by the model or by a test, and its result.
+  // The access phase runs from cycle t to cycle t_end, and the marks were
+  // last restarted by the access in cycles since to since_end.
   typedef struct {
-    int queue;
-    bit push;
+    read_kind_e kind;
+    int index;
     longint after;
     longint value;
+    longint mark;
     longint t;
+    longint t_end;
+    longint since;
+    longint since_end;
   } probe_t;
+
+  // A change of the class occupancies whose cycle is known only within a
+  // window: cells leave class minus and join class plus (-1 for neither)
+  typedef struct {
+    int minus;
+    int plus;
+    int cells;
+    longint t_min;
+    longint t_max;
+  } occupancy_event_t;
+
+  typedef struct {
+    longint t;
+    int delta;
+  } change_t;
+
+  // Class move of a packet by the walk of one map version
+  typedef struct {
+    int id;
+    int from;
+    int to;
+    int version;
+  } class_move_t;
 
   // An event of a packet whose cycle is known only within a window
   typedef struct {
@@ -399,11 +439,17 @@ package utm_tb_pkg;
     int status[];
     int stage[];
     int charged[];
+    int first_class[];
     int evicted_by[];
+    class_move_t moves[$];
     int occupancy[NumClasses];
     int inflight[NumClasses];
     int queue_list[NumQueues][$];
     int victim_last[NumClasses];
+    int run_length[int];
+    longint run_from[$];
+    longint run_to[$];
+    int merged_runs = -1;
     int version;
     longint enqueued[NumQueues];
     longint dropped[NumQueues];
@@ -441,6 +487,7 @@ package utm_tb_pkg;
         status = new[size](status);
         stage = new[size](stage);
         charged = new[size](charged);
+        first_class = new[size](first_class);
         evicted_by = new[size](evicted_by);
       end
     endfunction
@@ -450,11 +497,14 @@ package utm_tb_pkg;
       c.status = status;
       c.stage = stage;
       c.charged = charged;
+      c.first_class = first_class;
       c.evicted_by = evicted_by;
+      c.moves = moves;
       c.occupancy = occupancy;
       c.inflight = inflight;
       c.queue_list = queue_list;
       c.victim_last = victim_last;
+      c.run_length = run_length;
       c.version = version;
       c.enqueued = enqueued;
       c.dropped = dropped;
@@ -687,10 +737,17 @@ package utm_tb_pkg;
     longint flush_until;
     longint last_run_end;
 
-    // Counter reads that settle open outcomes
+    // Reads in traffic: those the model asks for to settle open outcomes, and
+    // the results of every read waiting until the events around it are known
     probe_t probe_requests[$];
     probe_t probe_results[$];
     int probes;
+    int exact_reads;
+    int reads_by_kind[read_kind_e];
+    int epoch_packets[$];
+    int queue_packets[NumQueues][$];
+    longint marks_from;
+    longint marks_from_end;
 
     // Statistics and cover points
     int decisions;
@@ -736,7 +793,13 @@ package utm_tb_pkg;
       egress_pending.delete();
       events.delete();
       probe_requests.delete();
+      if (probe_results.size() > 0)
+        fail($sformatf("%0d reads in traffic were still open at the reset", probe_results.size()));
       probe_results.delete();
+      epoch_packets.delete();
+      foreach (queue_packets[q]) queue_packets[q].delete();
+      marks_from = t;
+      marks_from_end = t;
       epoch++;
       epoch_start = t;
       chosen_beats = 0;
@@ -842,6 +905,8 @@ package utm_tb_pkg;
       p.first_beat = in_beats - 1;
       p.epoch = epoch;
       pending.push_back(p.id);
+      epoch_packets.push_back(p.id);
+      queue_packets[p.queue].push_back(p.id);
     endfunction
 
     function void ingress_last(utm_packet p, longint t);
@@ -1319,10 +1384,12 @@ package utm_tb_pkg;
         st.pushed[packets[id].queue]++;
         st.victim_last[k] = packets[id].queue;
       end
+      if (o.victims.size() > 0) st.run_length[p.id] = o.victims.size();
       if (o.admit) begin
         st.status[p.id] = StAdmitted;
         st.stage[p.id] = StageWritten;
         st.charged[p.id] = o.klass;
+        st.first_class[p.id] = o.klass;
         st.occupancy[o.klass] += n;
         st.inflight[o.klass] += n;
         st.queue_list[q].push_back(p.id);
@@ -1350,7 +1417,8 @@ package utm_tb_pkg;
       end
     endfunction
 
-    // The walk of a map commit moves linked cells to the new class
+    // The walk of a map commit moves linked cells to the new class. A packet
+    // that has left already shows which class it was popped under.
     function void switch_version(utm_state st, int version);
       utm_config next = ingress[version];
       for (int q = 0; q < NumQueues; q++) begin
@@ -1359,7 +1427,14 @@ package utm_tb_pkg;
           int from = st.charged[id];
           int to = next.queue_class[q];
           int n = packets[id].cells();
+          class_move_t move;
           if (st.status[id] != StAdmitted || from == to) continue;
+          if (packets[id].seen && packets[id].out_class != to) continue;
+          move.id = id;
+          move.from = from;
+          move.to = to;
+          move.version = version;
+          st.moves.push_back(move);
           st.occupancy[from] -= n;
           st.occupancy[to] += n;
           if (st.stage[id] < StageLinked) begin
@@ -1492,16 +1567,16 @@ package utm_tb_pkg;
           forks += outcomes.size() - 1;
           request.after = high + 24;
           foreach (outcomes[i]) request.after = max2(request.after, high + 24 + 2 * outcomes[i].victims.size());
-          request.queue = p.queue;
-          request.push = 0;
+          request.kind = ReadDrop;
+          request.index = p.queue;
           ask(request);
           foreach (outcomes[i]) begin
             foreach (outcomes[i].victims[j]) begin
               int q = packets[outcomes[i].victims[j]].queue;
               if (seen.exists(q)) continue;
               seen[q] = 1;
-              request.queue = q;
-              request.push = 1;
+              request.kind = ReadPushout;
+              request.index = q;
               ask(request);
             end
           end
@@ -1553,13 +1628,6 @@ package utm_tb_pkg;
       p.decided = 1;
     endfunction
 
-    // Open branches may have moved cells at the walk in another order
-    function int highest_peak(int k);
-      int peak = 0;
-      foreach (branches[b]) if (branches[b].peak[k] > peak) peak = branches[b].peak[k];
-      return peak;
-    endfunction
-
     function void report_divergence(string reason);
       if (!lost) fail({"model and design diverge: ", reason});
       lost = 1;
@@ -1605,6 +1673,7 @@ package utm_tb_pkg;
             reason = st.reason;
             continue;
           end
+          record_egress_move(st, p, old_class);
           st.occupancy[old_class] -= p.cells();
           st.occupancy[p.out_class] += p.cells();
           if (st.stage[p.id] >= StagePopped) begin
@@ -1724,7 +1793,7 @@ package utm_tb_pkg;
         end
         if (!progress && probe_results.size() > 0) begin
           probe_t result = probe_results[0];
-          if (pending.size() == 0 || packets[pending[0]].t_first > result.t) begin
+          if (read_ready(result)) begin
             void'(probe_results.pop_front());
             if (!lost) apply_probe(result);
             progress = 1;
@@ -1808,7 +1877,7 @@ package utm_tb_pkg;
     // One read of a counter answers every open outcome that it can tell apart
     function void ask(probe_t request);
       foreach (probe_requests[i]) begin
-        if (probe_requests[i].queue == request.queue && probe_requests[i].push == request.push) begin
+        if (probe_requests[i].kind == request.kind && probe_requests[i].index == request.index) begin
           probe_requests[i].after = max2(probe_requests[i].after, request.after);
           return;
         end
@@ -1816,54 +1885,308 @@ package utm_tb_pkg;
       probe_requests.push_back(request);
     endfunction
 
-    // Branches whose drop or pushout count of a queue disagrees with a mid-traffic read
+    // Reads in traffic are settled once every decision, egress packet and
+    // release that could precede them is known
+    function bit read_ready(probe_t r);
+      if (pending.size() > 0 && packets[pending[0]].t_first <= r.t_end) return 0;
+      if (egress_pending.size() > 0 && packets[egress_pending[0]].t_present <= r.t_end) return 0;
+      if ((r.kind == ReadClass || r.kind == ReadTotal) && horizon() < r.t_end) return 0;
+      return 1;
+    endfunction
+
+    // Last cycle of a decision, with the run of an arrival that evicts
+    function longint decision_end(utm_state st, utm_packet x);
+      longint t = x.decide_high + DecideSlack;
+      if (st.run_length.exists(x.id)) t += 2 * st.run_length[x.id];
+      return t;
+    endfunction
+
+    // Cycles of the runs of a branch as sorted disjoint spans, built again
+    // when a run is added
+    function void merge_runs(utm_state st);
+      change_t spans[$];
+      if (st.merged_runs == st.run_length.num()) return;
+      foreach (st.run_length[id]) begin
+        change_t span;
+        span.t = packets[id].decide_low;
+        span.delta = int'(decision_end(st, packets[id]) - span.t);
+        spans.push_back(span);
+      end
+      spans.sort() with (item.t);
+      st.run_from.delete();
+      st.run_to.delete();
+      foreach (spans[i]) begin
+        longint last = spans[i].t + spans[i].delta;
+        if (st.run_to.size() > 0 && spans[i].t <= st.run_to[st.run_to.size()-1] + 1)
+          st.run_to[st.run_to.size()-1] = max2(st.run_to[st.run_to.size()-1], last);
+        else begin
+          st.run_from.push_back(spans[i].t);
+          st.run_to.push_back(last);
+        end
+      end
+      st.merged_runs = st.run_length.num();
+    endfunction
+
+    // Links into victim classes and credits that meet a run wait for its end.
+    // Only the last span that starts by t_max can reach past it.
+    function longint after_runs(utm_state st, longint t_min, longint t_max);
+      int low = 0;
+      int high;
+      if (t_max == Never) return Never;
+      merge_runs(st);
+      high = st.run_from.size() - 1;
+      if (high < 0 || st.run_from[0] > t_max) return t_max;
+      while (low < high) begin
+        int middle = (low + high + 1) / 2;
+        if (st.run_from[middle] <= t_max) low = middle;
+        else high = middle - 1;
+      end
+      if (st.run_to[low] >= t_min && st.run_to[low] > t_max) return st.run_to[low];
+      return t_max;
+    endfunction
+
+    function void link_window(utm_state st, utm_packet x, output longint t_min, output longint t_max);
+      t_min = Never;
+      t_max = Never;
+      if (!x.finished) return;
+      t_min = x.t_last + 1;
+      if (x.seen) t_max = x.t_present - 1;
+      else t_max = after_runs(st, t_min, x.t_last + LinkMax);
+      if (st.status[x.id] == StEvicted)
+        t_max = min2(t_max, decision_end(st, packets[st.evicted_by[x.id]]));
+    endfunction
+
+    // A discard returns its charge once its last beat is in, before the next decision
+    function void discard_window(utm_state st, utm_packet x, output longint t_min, output longint t_max);
+      t_min = x.decide_low;
+      t_max = x.finished ? after_runs(st, t_min, max2(x.decide_high, x.t_last) + DecideSlack) : Never;
+    endfunction
+
+    // Counts of ENQ, DROP or PUSH of a queue that a read may return
+    function void counter_window(utm_state st, probe_t r, output longint low, output longint high);
+      low = 0;
+      high = 0;
+      foreach (queue_packets[r.index][j]) begin
+        utm_packet x = packets[queue_packets[r.index][j]];
+        int status = st.status[x.id];
+        longint t_min = Never;
+        longint t_max = Never;
+        if (!x.decided) continue;
+        case (r.kind)
+          ReadEnqueue:
+          if ((status == StAdmitted || status == StEvicted) && x.error == LenOk)
+            link_window(st, x, t_min, t_max);
+          ReadDrop:
+          if (status == StDropped) begin
+            t_min = x.decide_low;
+            t_max = decision_end(st, x);
+          end else if (status == StDiscarded) discard_window(st, x, t_min, t_max);
+          ReadPushout:
+          if (status == StEvicted) begin
+            t_min = packets[st.evicted_by[x.id]].decide_low;
+            t_max = decision_end(st, packets[st.evicted_by[x.id]]);
+          end
+          default: ;
+        endcase
+        if (t_max < r.t) low++;
+        if (t_min <= r.t_end) high++;
+      end
+    endfunction
+
+    // A branch as a read sees it, with the walks that may have run before the
+    // read already applied
+    function utm_state reading_view(utm_state st, longint t_end);
+      utm_state view = st;
+      for (int v = st.version + 1; v < ingress.size(); v++) begin
+        if (ingress_from[v] > t_end) break;
+        if (view == st) view = st.copy();
+        switch_version(view, v);
+      end
+      return view;
+    endfunction
+
+    // Every change of the class occupancies in this epoch, with its window
+    function void occupancy_events(utm_state st, ref occupancy_event_t list[$]);
+      foreach (epoch_packets[j]) begin
+        utm_packet x = packets[epoch_packets[j]];
+        int status = st.status[x.id];
+        occupancy_event_t e;
+        if (!x.decided || (status != StAdmitted && status != StEvicted && status != StDiscarded))
+          continue;
+        e.cells = x.cells();
+
+        // Charge
+        e.minus = -1;
+        e.plus = st.first_class[x.id];
+        e.t_min = x.decide_low;
+        e.t_max = decision_end(st, x);
+        list.push_back(e);
+
+        // Eviction, discard or release
+        e.minus = st.charged[x.id];
+        e.plus = -1;
+        if (status == StEvicted) begin
+          e.t_min = packets[st.evicted_by[x.id]].decide_low;
+          e.t_max = decision_end(st, packets[st.evicted_by[x.id]]);
+          list.push_back(e);
+        end else if (status == StDiscarded) begin
+          discard_window(st, x, e.t_min, e.t_max);
+          list.push_back(e);
+        end else if (x.seen) begin
+          e.t_min = x.choose_low;
+          e.t_max = after_runs(st, e.t_min, x.done ? x.t_out_last + ReleaseLag : Never);
+          list.push_back(e);
+        end
+      end
+
+      // Walks
+      foreach (st.moves[i]) begin
+        occupancy_event_t e;
+        e.minus = st.moves[i].from;
+        e.plus = st.moves[i].to;
+        e.cells = packets[st.moves[i].id].cells();
+        e.t_min = ingress_from[st.moves[i].version];
+        e.t_max = ingress_until[st.moves[i].version];
+        list.push_back(e);
+      end
+    endfunction
+
+    // Change of class k, or of the total for k < 0
+    function int occupancy_delta(occupancy_event_t e, int k);
+      if (k < 0) return ((e.plus >= 0) ? e.cells : 0) - ((e.minus >= 0) ? e.cells : 0);
+      return ((e.plus == k) ? e.cells : 0) - ((e.minus == k) ? e.cells : 0);
+    endfunction
+
+    function void occupancy_window(const ref occupancy_event_t list[$], input int k, longint t,
+                                   longint t_end, output longint low, output longint high);
+      low = 0;
+      high = 0;
+      foreach (list[i]) begin
+        int d = occupancy_delta(list[i], k);
+        if (d == 0) continue;
+        if (list[i].t_max < t) begin
+          low += d;
+          high += d;
+        end else if (list[i].t_min <= t_end) begin
+          if (d > 0) high += d;
+          else low += d;
+        end
+      end
+    endfunction
+
+    // Largest value of a running sum of changes over the cycles first to last
+    function longint largest(change_t changes[$], longint first, longint last);
+      longint value = 0;
+      longint best;
+      int i = 0;
+      changes.sort() with (item.t);
+      while (i < changes.size() && changes[i].t <= first) value += changes[i++].delta;
+      best = value;
+      while (i < changes.size() && changes[i].t <= last) begin
+        longint at = changes[i].t;
+        while (i < changes.size() && changes[i].t == at) value += changes[i++].delta;
+        if (value > best) best = value;
+      end
+      return best;
+    endfunction
+
+    // The mark is at least the smallest occupancy the events allow at the end
+    // of each cycle since the restart, and at most the largest
+    function void mark_window(const ref occupancy_event_t list[$], input int k, probe_t r,
+                              output longint low, output longint high);
+      change_t lowest[$];
+      change_t highest[$];
+      foreach (list[i]) begin
+        int d = occupancy_delta(list[i], k);
+        change_t early;
+        change_t late;
+        if (d == 0) continue;
+        early.t = list[i].t_min;
+        early.delta = d;
+        late.t = list[i].t_max;
+        late.delta = d;
+        if (d > 0) begin
+          highest.push_back(early);
+          lowest.push_back(late);
+        end else begin
+          highest.push_back(late);
+          lowest.push_back(early);
+        end
+      end
+      low = largest(lowest, r.since_end, max2(r.since_end, r.t - 1));
+      high = largest(highest, r.since, r.t_end);
+    endfunction
+
+    function string read_name(probe_t r);
+      case (r.kind)
+        ReadEnqueue: return $sformatf("ENQ of queue %0d", r.index);
+        ReadDrop: return $sformatf("DROP of queue %0d", r.index);
+        ReadPushout: return $sformatf("PUSH of queue %0d", r.index);
+        ReadClass: return $sformatf("CLASS_OCCUPANCY of class %0d", r.index);
+        default: return "TOTAL_OCCUPANCY";
+      endcase
+    endfunction
+
+    // A read in traffic against the window of every branch. Branches outside
+    // it are dropped, and a read that fits none fails.
     function void apply_probe(probe_t result);
       utm_state alive[$];
       string reason;
       probes++;
-      hit(result.push ? "mid_traffic_push_read" : "mid_traffic_drop_read");
+      if (reads_by_kind.exists(result.kind)) reads_by_kind[result.kind]++;
+      else reads_by_kind[result.kind] = 1;
       foreach (branches[b]) begin
         utm_state st = branches[b];
-        longint low = 0;
-        longint high = 0;
-        int run_length[int];
-        if (result.push) begin
-          foreach (packets[i]) begin
-            if (packets[i].epoch != epoch || st.status[i] != StEvicted) continue;
-            if (run_length.exists(st.evicted_by[i])) run_length[st.evicted_by[i]]++;
-            else run_length[st.evicted_by[i]] = 1;
-          end
+        longint low;
+        longint high;
+        bit ok;
+        if (result.kind == ReadClass || result.kind == ReadTotal) begin
+          occupancy_event_t list[$];
+          int k = (result.kind == ReadTotal) ? -1 : result.index;
+          longint mark_low;
+          longint mark_high;
+          occupancy_events(reading_view(st, result.t_end), list);
+          occupancy_window(list, k, result.t, result.t_end, low, high);
+          mark_window(list, k, result, mark_low, mark_high);
+          ok = result.value >= low && result.value <= high && result.mark >= mark_low &&
+              result.mark <= mark_high && result.mark >= result.value;
+          if (!ok)
+            st.reason = $sformatf(
+                "%s read %0d with mark %0d in cycles %0d to %0d, model %0d to %0d with mark %0d to %0d",
+                read_name(result), result.value, result.mark, result.t, result.t_end, low, high,
+                mark_low, mark_high);
+        end else begin
+          counter_window(st, result, low, high);
+          ok = result.value >= low && result.value <= high;
+          if (!ok)
+            st.reason = $sformatf("%s read %0d in cycles %0d to %0d, model between %0d and %0d",
+                                  read_name(result), result.value, result.t, result.t_end, low, high);
         end
-        foreach (packets[i]) begin
-          utm_packet x = packets[i];
-          longint t0;
-          longint t1;
-          if (x.epoch != epoch || !x.decided || x.queue != result.queue) continue;
-          if (result.push) begin
-            utm_packet by;
-            if (st.status[i] != StEvicted) continue;
-            by = packets[st.evicted_by[i]];
-            t0 = by.decide_low;
-            t1 = by.decide_high + 16 + 2 * run_length[st.evicted_by[i]];
-          end else begin
-            if (st.status[i] != StDropped && st.status[i] != StDiscarded) continue;
-            t0 = x.decide_low;
-            t1 = x.decide_high + 16;
-            if (st.status[i] == StDiscarded) t1 = max2(t1, x.t_last + 16);
-          end
-          if (t1 < result.t) low++;
-          if (t0 <= result.t) high++;
-        end
-        if (result.value >= low && result.value <= high) alive.push_back(st);
-        else begin
-          st.reason = $sformatf("%s of queue %0d read %0d at cycle %0d, model between %0d and %0d",
-                                result.push ? "PUSH" : "DROP", result.queue, result.value, result.t,
-                                low, high);
-          reason = st.reason;
+        if (b == 0 && low == high) exact_reads++;
+        if (ok) alive.push_back(st);
+        else reason = st.reason;
+      end
+      if (alive.size() == 0) fail(reason);
+      else branches = alive;
+    endfunction
+
+    // Egress class of a packet that the branch charged elsewhere: a walk the
+    // branch has not applied moved it, or it left before a walk the branch applied
+    function void record_egress_move(utm_state st, utm_packet p, int old_class);
+      class_move_t move;
+      foreach (st.moves[i]) begin
+        if (st.moves[i].id == p.id && st.moves[i].from == p.out_class && st.moves[i].to == old_class) begin
+          st.moves.delete(i);
+          return;
         end
       end
-      if (alive.size() == 0) report_divergence(reason);
-      else branches = alive;
+      move.id = p.id;
+      move.from = old_class;
+      move.to = p.out_class;
+      move.version = st.version;
+      for (int v = ingress.size() - 1; v > st.version; v--)
+        if (ingress[v].queue_class[p.queue] == p.out_class) move.version = v;
+      st.moves.push_back(move);
     endfunction
 
     // Write-one-to-clear of ERROR bits
@@ -1879,9 +2202,21 @@ package utm_tb_pkg;
     endfunction
 
     function string summary();
-      return $sformatf(
-          "%0d decisions, %0d with several possible outcomes, %0d forks, at most %0d open, %0d probes",
-          decisions, ambiguous, forks, most_branches, probes);
+      string text = $sformatf({"%0d decisions, %0d with several possible outcomes, %0d forks, at most %0d open, ",
+                               "%0d reads settled in windows, %0d of them exact"},
+                              decisions, ambiguous, forks, most_branches, probes, exact_reads);
+      if (probes > 0) begin
+        read_kind_e kind = kind.first();
+        text = {text, " ("};
+        forever begin
+          text = {text, $sformatf("%s %0d", kind.name(), reads_by_kind.exists(kind) ? reads_by_kind[kind] : 0)};
+          if (kind == kind.last()) break;
+          text = {text, ", "};
+          kind = kind.next();
+        end
+        text = {text, ")"};
+      end
+      return text;
     endfunction
   endclass
 

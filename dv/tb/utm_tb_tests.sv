@@ -104,8 +104,8 @@ package utm_test_pkg;
     while (cycle < until_cycle && error_count < error_limit) begin
       probe_t request;
       env.cycles(env.rng.range(interval / 2, interval));
-      request.queue = env.rng.range(0, NumQueues - 1);
-      request.push = env.rng.chance(50);
+      request.index = env.rng.range(0, NumQueues - 1);
+      request.kind = env.rng.chance(50) ? ReadPushout : ReadDrop;
       request.after = cycle;
       env.model.ask(request);
     end
@@ -129,6 +129,11 @@ package utm_test_pkg;
     random_traffic(env, 1500, 2);
     fork
       random_reads(env, cycle + 120_000);
+      env.sweep_registers(cycle + 150_000);
+      begin
+        env.cycles(env.read_rng.range(20_000, 60_000));
+        env.clear_marks();
+      end
     join_none
     env.wait_drained(300);
     wait fork;
@@ -185,7 +190,11 @@ package utm_test_pkg;
     env.reset();
     pause_all(env);
     random_traffic(env, 2200);
+    fork
+      env.sweep_registers(Never, 1000);
+    join_none
     settle(env);
+    env.stop_sweep();
     env.check_registers(0);
     note($sformatf("full buffer holds %0d cells", env.model.branches[0].total()));
     if (env.model.covered("drop_reason_4") == 0) fail("the fill never reached a threshold");
@@ -267,14 +276,18 @@ package utm_test_pkg;
     env.ingress.drive_in_reset = 1;
     env.reset();
     env.mac.ready_percent = 70;
+    fork
+      env.sweep_registers(Never, 1000);
+    join_none
     for (int round = 0; round < 4; round++) begin
       random_traffic(env, 150);
       env.cycles(env.rng.range(1500, 5000));
       if (round == 3) break;
       env.reset(round + 2, 1);
-      if (!env.first_cycle_ok) fail("an access in the first cycle after reset went wrong");
     end
+    if (env.first_cycle_resets != 3) fail($sformatf("%0d resets checked the first cycle", env.first_cycle_resets));
     env.wait_drained();
+    env.stop_sweep();
     check_delivery(env);
     env.check_registers();
   endtask
@@ -291,7 +304,11 @@ package utm_test_pkg;
     env.check_registers();
     env.mac.ready_percent = 75;
     random_traffic(env, 400);
+    fork
+      env.sweep_registers(Never, 1000);
+    join_none
     env.wait_drained();
+    env.stop_sweep();
     check_delivery(env);
     env.check_registers();
   endtask
@@ -306,6 +323,7 @@ package utm_test_pkg;
     random_traffic(env, 250);
     fork
       random_reads(env, cycle + 20_000);
+      env.sweep_registers(cycle + 30_000, 1000);
     join_none
     env.cycles(3000);
     cfg = env.shadow.copy();
