@@ -278,12 +278,27 @@ module utm_qmgr
 
   // Queue registers
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
-    logic link_here;
-    logic remove_here;
+    logic   link_here;
+    logic   pop_here;
+    logic   unlink_here;
+    logic   busy_here;
+    count_t pkt_count_step;
+    count_t cell_count_step;
 
-    assign link_here   = link_go && (link_queue == queue_t'(q));
-    assign remove_here = (stage_pop_done || stage_unlink_done) && (stage_queue == queue_t'(q));
+    assign link_here = link_go && (link_queue == queue_t'(q));
+    assign pop_here = stage_pop_done && (stage_queue == queue_t'(q));
+    assign unlink_here = stage_unlink_done && (stage_queue == queue_t'(q));
 
+    // A queue held by its descriptor cycle can only shrink and any other can
+    // only grow, so the step is known before the grant, which then only
+    // chooses whether to take it.
+    assign busy_here = busy && (busy_queue == queue_t'(q));
+    assign pkt_count_step = busy_here ? pkt_count[q] - 1'b1 : pkt_count[q] + 1'b1;
+    assign cell_count_step = busy_here ? cell_count[q] - count_t'(stage_cells) :
+        cell_count[q] + count_t'(link_cells);
+
+    // The head and the tail each take their own enable, so the late pop
+    // slack check reaches only the registers a pop can change.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         head[q]        <= '0;
@@ -293,28 +308,20 @@ module utm_qmgr
         pkt_count[q]   <= '0;
         cell_count[q]  <= '0;
         nonempty[q]    <= 1'b0;
-      end else if (link_here) begin
-        if (!nonempty[q]) begin
-          head[q]        <= qlink.first;
-          head_length[q] <= qlink.length;
+      end else begin
+        if ((link_here && !nonempty[q]) || (pop_here && !stage_single)) begin
+          head[q]        <= link_here ? qlink.first : read_desc.next;
+          head_length[q] <= link_here ? qlink.length : read_desc.next_length;
         end
-        tail[q]        <= qlink.first;
-        tail_length[q] <= qlink.length;
-        pkt_count[q]   <= pkt_count[q] + 1'b1;
-        cell_count[q]  <= cell_count[q] + count_t'(link_cells);
-        nonempty[q]    <= 1'b1;
-      end else if (remove_here) begin
-        if (!stage_single && !stage_unlink) begin
-          head[q]        <= read_desc.next;
-          head_length[q] <= read_desc.next_length;
+        if (link_here || (unlink_here && !stage_single)) begin
+          tail[q]        <= link_here ? qlink.first : read_desc.prev;
+          tail_length[q] <= link_here ? qlink.length : read_desc.prev_length;
         end
-        if (!stage_single && stage_unlink) begin
-          tail[q]        <= read_desc.prev;
-          tail_length[q] <= read_desc.prev_length;
+        if (link_here || pop_here || unlink_here) begin
+          pkt_count[q]  <= pkt_count_step;
+          cell_count[q] <= cell_count_step;
+          nonempty[q]   <= link_here || !stage_single;
         end
-        pkt_count[q]  <= pkt_count[q] - 1'b1;
-        cell_count[q] <= cell_count[q] - count_t'(stage_cells);
-        nonempty[q]   <= !stage_single;
       end
     end
   end
