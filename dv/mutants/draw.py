@@ -139,7 +139,8 @@ def unit_test(unit, tests, fallback):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("units", nargs="+", help="unit or unit=rows")
+    parser.add_argument("units", nargs="+",
+                        help="unit, unit=rows or unit=rows:control, where control rows default to half")
     parser.add_argument("--rows", type=int, default=6, help="rows a unit, half on control")
     parser.add_argument("--test", help="test for units without a test of their own")
     parser.add_argument("--table", default=str(TABLE.relative_to(ROOT)))
@@ -159,7 +160,11 @@ def main():
 
         for item in args.units:
             unit, _, count = item.partition("=")
+            count, _, control = count.partition(":")
             count = int(count) if count else args.rows
+            control = int(control) if control else (count + 1) // 2
+            if not 0 <= control <= count:
+                raise ValueError(f"{item}: control rows must lie between 0 and the rows")
             test = unit_test(unit, tests, args.test)
             files = sorted(path for path in (ROOT / "rtl").glob(f"utm_{unit}*.sv")
                            if not path.name.endswith("_if.sv"))
@@ -167,7 +172,7 @@ def main():
                 raise ValueError(f"no RTL file rtl/utm_{unit}*.sv")
             sources = {str(path.relative_to(ROOT)): path.read_text().splitlines() for path in files}
             resets = {name: reset_lines(lines) for name, lines in sources.items()}
-            wanted = {"control": (count + 1) // 2, "data": count // 2}
+            wanted = {"control": control, "data": count - control}
 
             # Lines drawn once, then kept where a fault applies
             candidates = [f"{name}:{number}" for name, lines in sources.items()
