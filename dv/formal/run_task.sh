@@ -14,7 +14,7 @@ work=$build/${group}_$task
 limit=$(sed -n 's/^timeout //p' "$sby_file")
 start=$(date +%s)
 MAKEFLAGS= TMPDIR=/tmp TERM=xterm timeout -k 10 $((limit + 60)) \
-  sby -f --prefix "$build/$group" "$sby_file" "$task" > "$work.log" 2>&1
+  sby -f -d "$work" "$sby_file" "$task" > "$work.log" 2>&1
 result=$?
 seconds=$(($(date +%s) - start))
 
