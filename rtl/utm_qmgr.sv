@@ -261,15 +261,21 @@ module utm_qmgr
   end
 
   // The pop that was in its descriptor cycle when the unlink was taken, as strobed now
-  assign stage_popped = stage_after_pop && qstate.pop_done;
+  assign stage_popped  = stage_after_pop && qstate.pop_done;
   assign stage_allowed = stage_popped ? stage_allowed_after_pop : stage_allowed_alone;
-  assign stage_single = stage_popped ? stage_single_after_pop : stage_single_alone;
+  assign stage_single  = stage_popped ? stage_single_after_pop : stage_single_alone;
 
-  // Pop slack check, against the slack left after the pop strobed in this cycle
+  // Pop slack check, against the slack left after the pop strobed in this
+  // cycle. The slack arrives late from a subtract in admission, so we compare
+  // only its low bits with the packet's cells and take the sign and the high
+  // bits as flags, which keeps this to a short chain behind admission's.
+  logic slack_high;
+  logic slack_low_fits;
+
   assign pop_limited = !stage_unlink && cls.slack_active && (stage_class < cls.slack_class);
-  assign pop_fits = !pop_limited || ($signed(
-      {{(CountWidth + 1 - PktCellsWidth) {1'b0}}, stage_cells}
-  ) <= cls.slack_cells);
+  assign slack_high = |cls.slack_cells[CountWidth-1:PktCellsWidth];
+  assign slack_low_fits = cls.slack_cells[PktCellsWidth-1:0] >= stage_cells;
+  assign pop_fits = !pop_limited || (!cls.slack_cells[CountWidth] && (slack_high || slack_low_fits));
   assign stage_accepted = stage_allowed && (stage_unlink ? unlink.confirm : pop_fits);
 
   assign read_desc = (ram_rd_data & ~stage_forward_mask) | (stage_forward_data & stage_forward_mask);
@@ -326,7 +332,8 @@ module utm_qmgr
     end
   end
 
-  // Outcomes
+  // Outcomes. pop.accepted is read only with pop.done, so it takes the check
+  // alone, which keeps it a flop of its own beside the other pop strobes.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pop.done           <= 1'b0;
@@ -339,7 +346,7 @@ module utm_qmgr
       qstate.unlink_done <= 1'b0;
     end else begin
       pop.done           <= stage_valid && !stage_unlink;
-      pop.accepted       <= stage_pop_done;
+      pop.accepted       <= stage_accepted;
       unlink.done        <= stage_valid && stage_unlink;
       unlink.accepted    <= stage_unlink_done;
       pkt.valid          <= stage_pop_done;
