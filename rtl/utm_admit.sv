@@ -117,6 +117,26 @@ module utm_admit
     return level[0] + level[1];
   endfunction
 
+  // a + b - c - d - late_minus + late_plus, with the two late terms joining the
+  // carry-save stages last, just ahead of the carry chain. Each subtrahend enters
+  // as its complement, and the free low bits of the carry vectors take the ones
+  // that complete them.
+  function automatic sum_t late_sum(sum_t a, sum_t b, sum_t c, sum_t d, sum_t late_minus,
+                                    sum_t late_plus);
+    sum_t sum  [4];
+    sum_t carry[4];
+    sum[0] = a ^ b ^ ~c;
+    carry[0] = ((a & b) | (a & ~c) | (b & ~c)) << 1 | sum_t'(1);
+    sum[1] = sum[0] ^ carry[0] ^ ~d;
+    carry[1] = ((sum[0] & carry[0]) | (sum[0] & ~d) | (carry[0] & ~d)) << 1 | sum_t'(1);
+    sum[2] = sum[1] ^ carry[1] ^ ~late_minus;
+    carry[2] = ((sum[1] & carry[1]) | (sum[1] & ~late_minus) | (carry[1] & ~late_minus)) << 1 |
+        sum_t'(1);
+    sum[3] = sum[2] ^ carry[2] ^ late_plus;
+    carry[3] = ((sum[2] & carry[2]) | (sum[2] & late_plus) | (carry[2] & late_plus)) << 1;
+    return sum[3] + carry[3];
+  endfunction
+
   // One-hot queue number, from the two halves of the number decoded apart so
   // that no bit drives every line
   localparam int unsigned LowQueueBits = QueueWidth / 2;
@@ -449,12 +469,22 @@ module utm_admit
           headroom_t'(applied);
       // I itself takes one sum, with the hold of a request or a run gating its
       // own operands, since the class lookups of the strobes arrive later still
-      in_flight_sum = in_flight[k] + (pick_wait ? '0 : charged) - (pick_wait ? '0 : applied) -
-          linked + popped;
-      flight_excess_sum = (rebase ? excess_t'(in_flight[k]) : flight_excess[k]) +
-          (pick_wait ? '0 : excess_t'(charged)) - (pick_wait ? '0 : excess_t'(applied)) -
-          (rebase ? excess_t'(cfg.shadow_pool[k].reserve) : '0) - excess_t'(linked) +
-          excess_t'(popped);
+      in_flight_sum = count_t'(late_sum(
+        sum_t'(in_flight[k]),
+        pick_wait ? '0 : sum_t'(charged),
+        pick_wait ? '0 : sum_t'(applied),
+        '0,
+        sum_t'(linked),
+        sum_t'(popped)
+      ));
+      flight_excess_sum = excess_t'(late_sum(
+        rebase ? sum_t'(in_flight[k]) : sum_t'(flight_excess[k]),
+        pick_wait ? '0 : sum_t'(charged),
+        pick_wait ? '0 : sum_t'(applied),
+        rebase ? sum_t'(cfg.shadow_pool[k].reserve) : '0,
+        sum_t'(linked),
+        sum_t'(popped)
+      ));
       in_flight_late_step = in_flight_late[k] + charged - applied - linked_late + popped_late;
       flight_excess_late_step = flight_excess_late[k] + excess_t'(charged) - excess_t'(applied) -
           excess_t'(linked_late) + excess_t'(popped_late);
