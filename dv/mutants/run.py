@@ -49,7 +49,7 @@ def prove(config, folder):
     shutil.copytree(ROOT / "rtl", folder / "gold")
     log_path = folder / "eqy.log"
     where = log_path.relative_to(ROOT)
-    command = ["eqy", "-f", "-j", "2", "-d", "eqy", str(ROOT / config)]
+    command = ["eqy", "-f", "-j", "4", "-d", "eqy", str(ROOT / config)]
     try:
         with open(log_path, "w") as log:
             process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
