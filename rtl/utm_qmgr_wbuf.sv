@@ -14,9 +14,8 @@ module utm_qmgr_wbuf #(
     input  logic [    Width-1:0] push_mask   [2],
     output logic                 room_for_two,
 
-    // Two candidate reads, one of them issued this cycle
-    input  logic                 read_valid,
-    input  logic                 read_select,
+    // Two candidate reads, either of which may be issued this cycle
+    input  logic [          1:0] read_valid,
     input  logic [AddrWidth-1:0] read_addr   [2],
     output logic [    Width-1:0] forward_data[2],
     output logic [    Width-1:0] forward_mask[2],
@@ -40,10 +39,12 @@ module utm_qmgr_wbuf #(
   assign room_for_two = !entry_valid[Depth-2];
 
   // A write to the cell being read waits one cycle, because the RAM would
-  // return undefined data. Forwarding covers the read meanwhile.
-  assign read_at_oldest[0] = (read_addr[0] == entry_addr[0]);
-  assign read_at_oldest[1] = (read_addr[1] == entry_addr[0]);
-  assign drain = entry_valid[0] && !(read_valid && read_at_oldest[read_select]);
+  // return undefined data. Forwarding covers the read meanwhile. We hold it
+  // for either requested read, whichever is granted, to keep the grant off
+  // the write port.
+  assign read_at_oldest[0] = read_valid[0] && (read_addr[0] == entry_addr[0]);
+  assign read_at_oldest[1] = read_valid[1] && (read_addr[1] == entry_addr[0]);
+  assign drain = entry_valid[0] && !(|read_at_oldest);
 
   assign ram_wr_en = drain;
   assign ram_wr_addr = entry_addr[0];
