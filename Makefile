@@ -18,11 +18,11 @@ include tools/tools.mk
 .PHONY: ci tools-present lint elab test coverage mutants synth clean
 
 ci: tools-present
-	$(MAKE) -k lint elab test
+	$(MAKE) -k lint elab test coverage formal mutants
 
 # EDA tools are installed with the machine, never by apt
 tools-present:
-	@for tool in verilator slang $(EDA_TOOLS); do \
+	@for tool in verilator slang sby yosys eqy $(EDA_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH, and apt cannot supply it"; exit 1; }; \
 	done
 
