@@ -25,9 +25,9 @@ if grep -q '^mode prove' "$work/config.sby" 2> /dev/null; then
 else
   bound=$(sed -n 's/^depth /depth-/p' "$work/config.sby" 2> /dev/null)
 fi
-if grep -q '^expect fail' "$work/config.sby" 2> /dev/null; then
+if [ "$status" = FAIL ] && grep -q '^expect fail' "$work/config.sby"; then
   step=$(grep -o 'failed assertion .* step [0-9]*' "$work/logfile.txt" | sed 's/.* step //' | head -n 1)
-  status="$status(expected, step ${step:-?})"
+  status="FAIL(expected, step ${step:-?})"
 fi
 if [ $result -ne 0 ]; then
   status="${status:-NO STATUS} (rc $result)"

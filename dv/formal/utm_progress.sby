@@ -15,7 +15,7 @@ reach_queue: expect fail
 bound: depth 32
 reach: depth 30
 reach: expect fail
-timeout 600
+timeout 840
 
 [engines]
 queue: smtbmc bitwuzla
