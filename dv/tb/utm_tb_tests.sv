@@ -596,9 +596,9 @@ package utm_test_pkg;
       fail($sformatf("the walk monitor saw no answer after a run of %0d victims", victims));
     end else begin
       per_arrival = real'(last - first) / real'(evicting - 1);
-      note($sformatf({"video storm, %0d victims an arrival: %0d arrivals of %0d bytes, %.2f cycles per ",
+      note($sformatf({"video storm of %0d arrivals of %0d bytes that each evict %0d: %.2f cycles per ",
                       "arrival, answer %.2f cycles after the request on average and %0d at most"},
-                     victims, evicting, length, per_arrival,
+                     evicting, length, victims, per_arrival,
                      real'(answer_cycles[victims]) / real'(answer_count[victims]),
                      answer_longest[victims]));
     end
