@@ -419,6 +419,134 @@ and the discard source (a discard on every beat written) were tried as well.
 Only the simulator fired on them, and only on those unknown values, never on a
 changed request, so they are not in the table.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys at the formal size (``UTM_SMALL``: 16 cells,
+four queues, two classes, packets of 64 to 512 bytes). The harness
+``dv/formal/utm_formal_top.sv`` wires the units as ``utm_top`` does, without
+the registers and the data buffer, and takes a free configuration that COMMIT
+would accept and that stays fixed for the run. Each property group swaps the
+units outside its proof for free stand-ins that keep only their interface
+rules. Ghost models follow the interface events: the owner of every cell, the
+packet list of every queue, the packets on their way to the port, the pending
+arrival and its pushout run, and the decisions that every class and every
+queue has waited through. The properties compare the design with them. The
+same properties, on the same ghost models, are concurrent assertions in
+``dv/sva/utm_formal_props_sva.sv``, which the top-level testbench binds into
+``utm_top`` in every test.
+
+Every task of a property file is a make target of its own
+(``formal-<group>-<task>``). ``make formal`` runs them side by side on all
+cores and prints one line per task. A task that fails, times out or is left
+undecided fails the target, and so does a call of sby that outlives its own
+timeout of 840 seconds by a minute. Each group has reach tasks that assert that
+the events its proofs are about never happen. They must fail within their
+depth, which shows that the depth reaches those events.
+
+.. table:: Proof tasks of ``make formal``
+
+   ====================  ========================================  ===========  =====  ================  =======  ============
+   Task                  Properties                                Mode         Depth  Result            Seconds  Why bounded
+   ====================  ========================================  ===========  =====  ================  =======  ============
+   cells_offer           An offered cell is free                   BMC          27     timed out         849      lists in RAM
+   cells_one_packet      Every used cell is in one live packet     BMC          19     timed out         850      lists in RAM
+   cells_events          Opens, chains, links, handoffs,           BMC          16     timed out         850      lists in RAM
+                         evictions, releases and splices name
+                         whole packets in the right state
+   cells_ingress         All 13 cell checks with the real ingress  BMC          16     timed out         850      lists in RAM
+   cells_reach           A link, a discard, a release and an       reach        14     reached at step   286
+                         eviction splice                                               13
+   cells_reach_recycle   A returned cell taken again               reach        30     timed out         850
+   order_queues          Counts, heads, tails and cells of every   BMC          16     timed out         849      lists in RAM
+                         queue, pops at the head, evictions at
+                         the tail
+   order_count           Packet count of every queue               PDR          none   timed out         850
+   order_egress          Packets leave whole, in handoff order,    BMC          24     timed out         851      lists in RAM
+                         with their TKEEP
+   order_egress_user     Queue and class on the first beat         BMC          28     pass              646      lists in RAM
+   order_reach_queues    A pop and an eviction of a queue of two   reach        16     reached at step   256
+                         packets                                                       15
+   order_reach_egress    A pop of a queue of two packets and a     reach        25     reached at step   560
+                         packet out                                                    24
+   pushout_classes       Runs only for pushout arrivals, unlinks   BMC          40     pass              715      not tried
+                         only in a run, victims of lower lossy
+                         classes
+   pushout_apart         Victims neither written nor read, and     BMC          24     pass              691      not tried
+                         the tail of their queue
+   pushout_reach         An eviction                               reach        22     reached at step   426
+                                                                                       21
+   fit_keeps             A refused arrival evicts nothing,         BMC          36     pass              331      not tried
+                         evictions only for an arrival
+   fit_start             A run starts only when the arrival fits   BMC          21     timed out         847      not tried
+                         with evictions
+   fit_unfit             An arrival that cannot fit is refused     BMC          26     timed out         848      not tried
+   fit_counts            Class counters within the buffer          BMC          26     timed out         845      not tried
+   fit_reach             A refusal and an admission after a run    reach        26     reached at step   463
+                                                                                       25
+   progress_queue_64     Queue bound, every queue quantum 64       k-induction  none   pass              33
+                         bytes (N = 10)
+   progress_queue_2048   Queue bound, every queue quantum 2,048    k-induction  none   pass              98
+                         bytes (N = 65)
+   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step   229
+                                                                                       15
+   progress_bound        Queue bound, class 0 within 3 decisions,  BMC          32     timed out         604      not tried
+                         audio within 1, all with the real queue
+                         manager
+   progress_reach        Waits of class 0 and of audio             reach        30     reached at step   121
+                                                                                       20
+   ====================  ========================================  ===========  =====  ================  =======  ============
+
+The table comes from one run of ``make formal`` on eight cores, which took
+2,146 seconds. Other jobs kept the load average between 55 and 95 during the
+run, so a task got a small share of a core (``pushout_classes`` used 37
+processor seconds in its 715 seconds), and every task marked as timed out
+stopped at the limit short of its depth. The times say nothing about a quiet
+machine, and the target has yet to be timed on one. The queue manager and
+admission were still changing during the run, so tasks that started later read
+later versions of them, and ``progress_bound`` still had a limit of 600
+seconds. Runs of single tasks with longer limits gave more: ``fit_start``
+passes to 21 steps (38 minutes under the same load), while ``fit_unfit``
+reached 19 and ``fit_counts`` 15 of their 26 steps in an hour, with no failure.
+``order_count`` passed in 184 seconds in a run on an earlier state of the
+design.
+
+Cells and queue order stay bounded, apart from the packet count of every
+queue, which ``abc pdr`` proves. The free list runs through the buffer
+manager's link RAM and the packet lists through the queue manager's descriptor
+RAM and its write buffer ("lists in RAM" in the table). An induction would need
+a lemma for every list entry in the RAM, and an earlier run of ``abc pdr`` on
+the bounded cell and order tasks found no invariant within 15 minutes. Pushout,
+fit and the progress task with the real queue manager were not tried without a
+bound.
+
+The queue bound of the Progress bound section in the Interface specification is
+checked as written. For every backlogged queue the progress ghost counts the
+decisions of its class that went to other queues, and ``progress_queue`` fails
+when the count reaches N(q), computed each cycle from the map and the quanta.
+With the two queues of class 0 at a quantum of 64 bytes N is 10, and at 2,048
+bytes it is 65. ``progress_queue_64`` and ``progress_queue_2048`` prove the
+bound without a depth limit by k-induction, with every queue quantum at that
+value and the scheduler running against a free stand-in of the queue manager.
+The induction needs lemmas: every deficit stays between 1 - 512 and its
+quantum, a pop in flight belongs to a queue with a positive deficit, the
+registered picks are positive once the settle time has run down, and a queue's
+count plus what it may still have to wait stays within its bound. The lemmas
+read the scheduler's registers and the stand-in, so they live in the harness
+only and have no concurrent twin. With the quanta left free, the same induction
+gave no answer in 25 minutes. ``progress_reach_queue`` reaches a count equal to
+N - 1 with N = 3 (a queue with a quantum of 512 bytes or more beside one of 64
+bytes or less), so the check is not looser than the formula. On a copy of the
+scheduler with one queue's debit removed, the induction fails, as it must.
+
+A queue's count starts over when a pop of that queue is refused. Only the pop
+slack of a pushout run refuses a pop of a backlogged queue, and the refused
+queue then sits out the next credit round of its class. The specification does
+not say how the bound treats a refused pop, and without the restart the bound
+does not hold. With quanta of 63 and 8,256 bytes in class 0, N is 3 for the
+second queue. Its pop is refused by the slack, the first queue alone gets a
+quantum and is served, and the second queue has then waited three decisions.
+
 Open questions on the specification
 -----------------------------------
 
