@@ -921,10 +921,15 @@ module utm_admit
     cls.slack_active = 1'b0;
     cls.slack_class = arrival_class;
     cls.slack_cells = '0;
+    // Every link waits in the cycle a request is taken, whatever its class. The
+    // class lookup of the request is too slow for the link grant of the queue
+    // manager, and one cycle of waiting is within the link's window.
+    if (accept) begin
+      cls.link_hold = '1;
+    end
     if (early) begin
-      cls.link_hold = lookup_lower;
       cls.slack_active = 1'b1;
-      cls.slack_class = lookup_class;
+      cls.slack_class  = lookup_class;
     end else if ((state == Decide && arrival_pushout) || state == Run) begin
       cls.link_hold = arrival_lower;
       cls.slack_active = 1'b1;

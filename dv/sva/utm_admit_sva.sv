@@ -23,6 +23,7 @@ module utm_admit_sva
     input logic deciding,
     input logic running,
     input logic early,
+    input logic accept,
     input logic arrival_pushout,
     input class_t arrival_class,
     input pkt_cells_t arrival_cells,
@@ -119,13 +120,19 @@ module utm_admit_sva
     end
   end
 
+  // Every link waits in the cycle a request is taken
   a_hold_in_run :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (link_hold != '0 || slack_active) |->
-                   early || (deciding && arrival_pushout) || running);
+                   accept || (deciding && arrival_pushout) || running);
+  a_hold_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> &link_hold);
   a_hold_classes :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (link_hold & ~allowed_hold) == '0 && (link_hold == '0 || slack_active));
+                   accept || ((link_hold & ~allowed_hold) == '0 &&
+                              (link_hold == '0 || slack_active)));
+  a_slack_early :
+  assert property (@(posedge clk) disable iff (!rst_n) slack_active && accept |-> early);
 
   // Victims: only lower classes that are not lossless, and the run stops once s <= F
   logic signed [CountWidth+5:0] free_after;
@@ -268,6 +275,7 @@ bind utm_admit utm_admit_sva u_admit_sva (
     .deciding       (state == Decide),
     .running        (state == Run),
     .early          (early),
+    .accept         (accept),
     .arrival_pushout(arrival_pushout),
     .arrival_class  (arrival_class),
     .arrival_cells  (arrival_cells),
