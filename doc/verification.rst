@@ -506,7 +506,7 @@ machine, and the target has yet to be timed on one. The queue manager and
 admission were still changing during the run, so tasks that started later read
 later versions of them, and ``progress_bound`` still had a limit of 600
 seconds. Runs of single tasks with longer limits gave more: ``fit_start``
-passes to 21 steps (38 minutes under the same load), while ``fit_unfit``
+passes to 21 steps (41 minutes under the same load), while ``fit_unfit``
 reached 19 and ``fit_counts`` 15 of their 26 steps in an hour, with no failure.
 ``order_count`` passed in 184 seconds in a run on an earlier state of the
 design.
