@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures as cf
+import hashlib
 import json
 import os
 import re
@@ -21,6 +22,8 @@ SEED = "1"
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 LINE_GOAL = 90
 BRANCH_GOAL = 90
+RUNS_FILE = "coverage-runs.json"
+PLAN = ROOT / "doc" / "verification.rst"
 
 
 class Problem(str):
@@ -174,7 +177,32 @@ def run_poppy(test, folder, limit, elaborate):
     return judge(code, text, limit, folder / "run.log")
 
 
+def coverage_control(sources, folder):
+    """Writes a control file that keeps line and branch points out of everything but rtl/.
+
+    Cover points of the testbench stay, and the testbench runs uninstrumented.
+    """
+    lines = ["`verilator_config"]
+    for word in flatten(sources):
+        if word.startswith("+incdir+"):
+            names = [path for part in word[8:].split("+") if part
+                     for path in sorted(Path(part).iterdir()) if path.is_file()]
+        elif word.startswith(("+", "-")):
+            continue
+        else:
+            names = [Path(word)]
+        for name in names:
+            if not name.is_relative_to(ROOT / "rtl"):
+                lines.append(f'coverage_off -file "{name}"')
+    folder.mkdir(parents=True, exist_ok=True)
+    control = folder / "coverage.vlt"
+    control.write_text("\n".join(lines) + "\n")
+    return control
+
+
 def build_verilator(sources, top, folder, limit, build_jobs, options):
+    if options:
+        options = [*options, str(coverage_control(sources, folder))]
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
                "--x-assign", "unique", "--x-initial", "unique", *options,
                "--top-module", top, "-F", sources, "-Mdir", "obj", "-o", "sim",
@@ -233,20 +261,84 @@ def read_coverage_waivers(path):
     return waivers
 
 
+def fingerprint(tests):
+    """Digest of everything a Verilator run depends on: sources, test list entries and runner."""
+    digest = hashlib.sha256()
+    digest.update(Path(__file__).read_bytes())
+    version = subprocess.run(["verilator", "--version"], capture_output=True, text=True, timeout=60)
+    digest.update(version.stdout.encode())
+    files = set()
+    for test in sorted(tests.values(), key=lambda item: item.name):
+        entry = (test.name, str(test.filelist.relative_to(ROOT)), test.top, test.random_module,
+                 test.plusargs, SEED)
+        digest.update(repr(entry).encode())
+        for word in flatten(test.filelist):
+            if word.startswith("+incdir+"):
+                files.update(path for part in word[8:].split("+") if part
+                             for path in Path(part).iterdir() if path.is_file())
+            elif word.startswith(("+", "-")):
+                digest.update(word.encode())
+            else:
+                files.add(Path(word))
+    for path in sorted(files):
+        digest.update(str(path.relative_to(ROOT) if path.is_relative_to(ROOT) else path).encode())
+        digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def record_runs(build, print_name, outcomes, tests, digest):
+    """Keeps the outcome of every Verilator run of a complete list, for the coverage target."""
+    runs = {item["test"]: {"kind": item["kind"], "note": item["problem"], "seconds": item["seconds"]}
+            for item in outcomes if item["simulator"] == "verilator"}
+    if set(runs) != set(tests):
+        return
+    (build / RUNS_FILE).write_text(json.dumps({"fingerprint": digest, "runs": runs}, indent=1) + "\n")
+    print(f"Verilator runs with coverage data recorded in {print_name}/{RUNS_FILE}")
+
+
+def recorded_runs(folder, tests, digest):
+    """The recorded runs of a folder, or the reason they cannot stand for a new run."""
+    path = folder / RUNS_FILE
+    if not path.is_file():
+        return None, f"{path.relative_to(ROOT)} does not exist"
+    record = json.loads(path.read_text())
+    if record.get("fingerprint") != digest:
+        return None, f"the sources changed since the runs of {path.parent.relative_to(ROOT)}"
+    missing = [name for name in tests if name not in record.get("runs", {})]
+    if missing:
+        return None, f"{path.parent.relative_to(ROOT)} has no run of {' '.join(missing)}"
+    return record["runs"], ""
+
+
 def percent(hit, total):
     return "-" if not total else f"{int(1000 * hit / total) / 10:.1f}%"
 
 
-def report_coverage(tests, build, waivers_path, outcomes):
+def planned_groups():
+    """Covergroup names of the test plan's Covergroups table."""
+    text = PLAN.read_text()
+    if ".. table:: Covergroups" not in text:
+        raise ValueError(f"{PLAN.relative_to(ROOT)} has no Covergroups table")
+    table = text.split(".. table:: Covergroups", 1)[1].split("\n\n", 2)[1]
+    groups = re.findall(r"^\s+(\w+_cg)\s", table, re.M)
+    if not groups:
+        raise ValueError(f"cannot read the Covergroups table of {PLAN.relative_to(ROOT)}")
+    return groups
+
+
+def report_coverage(tests, runs, build, waivers_path, outcomes):
     """Merges the runs' coverage, writes the reports and returns whether the goals are met."""
     problems = []
     notes = []
 
     # Coverage files of the runs
     status = {item["test"]: item["status"] for item in outcomes if item["simulator"] == "verilator"}
+    failed = sorted(name for name, state in status.items() if state == "FAIL")
+    if failed:
+        problems.append(f"{len(failed)} runs failed ({' '.join(failed)})")
     data = []
     for test in tests.values():
-        path = build / test.name / "verilator" / "coverage.dat"
+        path = runs / test.name / "verilator" / "coverage.dat"
         if path.is_file():
             data.append(path)
         elif status.get(test.name) == "KNOWN":
@@ -292,6 +384,7 @@ def report_coverage(tests, build, waivers_path, outcomes):
     # Branches and cover points, merged over instances and tests
     branches = {name: {} for name in shipped}
     covers = {}
+    groups = set()
     for fields, count in points:
         key = tuple(sorted((name, value) for name, value in fields.items() if name != "h"))
         if fields.get("t") == "branch" and fields.get("f") in branches:
@@ -299,12 +392,17 @@ def report_coverage(tests, build, waivers_path, outcomes):
             found[key] = (int(fields.get("l", 0)), fields.get("o", ""), found.get(key, (0, "", 0))[2] + count)
         elif fields.get("t") in ("user", "covergroup"):
             label = fields.get("o") or fields.get("page", "").split("/", 1)[-1]
+            if fields.get("t") == "covergroup":
+                groups.add(label.removeprefix("__vlAnonCG_"))
             if fields.get("bin"):
                 label += "." + fields["bin"]
             label = f"{label} ({fields.get('f', '?')}:{fields.get('l', '?')})"
             covers[label] = covers.get(label, 0) + count
     if not covers:
         problems.append("the testbenches hold no cover point")
+    for group in planned_groups():
+        if group not in groups:
+            problems.append(f"covergroup {group} of the test plan left no data")
 
     # Exclusions
     if not waivers_path.is_file():
@@ -372,14 +470,26 @@ def report_coverage(tests, build, waivers_path, outcomes):
     if empty:
         summary += ["", "No line or branch measured in " + ", ".join(empty)]
     summary += ["", f"Cover points: {len(covers) - len(never)} of {len(covers)} hit"]
-    summary += [""] + notes + problems + ["coverage: " + ("met" if not problems else "NOT met")]
+    figures = (f"lines {percent(totals[0], totals[1])}, branches {percent(totals[2], totals[3])}, "
+               f"{len(covers) - len(never)} of {len(covers)} cover points")
+    summary += [""] + notes + problems
+    silent = [problem.split()[0] for problem in problems if problem.endswith(" left no coverage data")]
+    brief = [problem for problem in problems
+             if not problem.startswith("cover point ") and not problem.endswith(" left no coverage data")]
+    if silent:
+        brief.append(f"{len(silent)} runs left no coverage data ({' '.join(silent)})")
+    if never:
+        brief.append(f"{len(never)} cover points never hit")
+    summary += [f"coverage: met, {figures}" if not problems else
+                f"coverage: NOT met ({figures}): " + "; ".join(brief)]
     (build / "summary.txt").write_text("\n".join(summary) + "\n")
     (build / "missed.txt").write_text("".join(line + "\n" for line in missed))
     (build / "cover_points.txt").write_text(
         "".join(f"{count:10}  {label}\n" for label, count in sorted(covers.items())))
-    print("\n".join(summary))
+    print("\n".join(summary[:-1]))
     print(f"see {(build / 'missed.txt').relative_to(ROOT)} and "
           f"{(build / 'cover_points.txt').relative_to(ROOT)}")
+    print(summary[-1])
     return not problems
 
 
@@ -397,12 +507,17 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="line, branch and cover point coverage under Verilator")
     parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
+    parser.add_argument("--reuse", metavar="DIR",
+                        help="with --coverage, merge the Verilator runs recorded in DIR when they "
+                             "match the sources, else run the tests")
     parser.add_argument("tests", nargs="*", help="run only these")
     args = parser.parse_args()
     if args.coverage:
         args.simulators = "verilator"
         if args.rtl:
             parser.error("--coverage measures rtl/ itself, not a copy")
+    elif args.reuse:
+        parser.error("--reuse goes with --coverage")
 
     try:
         tests = read_tests(ROOT / args.list)
@@ -429,6 +544,24 @@ def main():
         return 1
     build = (ROOT / args.build).resolve()
 
+    # Runs of rtl/ itself collect coverage, so the coverage target can merge
+    # those of the test target instead of running the list again
+    collect = not args.rtl and "verilator" in simulators
+    try:
+        digest = fingerprint(tests) if collect else ""
+        runs, why = (recorded_runs((ROOT / args.reuse).resolve(), tests, digest)
+                     if args.coverage and args.reuse else (None, ""))
+    except (OSError, ValueError, subprocess.SubprocessError) as error:
+        print(f"coverage runs: {error}")
+        print("0 passed, 1 failed")
+        return 1
+    if why:
+        print(f"coverage: running the tests, because {why}", flush=True)
+    if runs is not None:
+        print(f"coverage: merging the Verilator runs recorded in {args.reuse}", flush=True)
+        return finish_coverage(args, tests, known, (ROOT / args.reuse).resolve(), build, runs)
+    (build / RUNS_FILE).unlink(missing_ok=True)
+
     # File lists moved onto the RTL copy
     if args.rtl:
         rtl = (ROOT / args.rtl).resolve()
@@ -452,24 +585,17 @@ def main():
         if key not in models:
             label = str(test.filelist.relative_to(ROOT)).replace("/", "_").removesuffix(".f")
             models[key] = build / "verilator-models" / f"{label}__{test.top}"
-    build_jobs = max(1, args.jobs // max(1, len(models)))
+    # Models are built first, the one most tests share first, each on half the
+    # cores: the top-level model is the longest step of a run
+    build_jobs = max(1, args.jobs // 2)
 
     results = []
     outcomes = []
 
     def report(simulator, test, problem, seconds):
-        if problem is None:
-            status = "XPASS" if test.name in known else "PASS"
-            note = "listed as a known issue" if test.name in known else ""
-        else:
-            status = "KNOWN" if test.name in known else "FAIL"
-            note = problem + (f" (known issue: {known[test.name]})" if test.name in known else "")
-        results.append(status)
-        outcomes.append({"test": test.name, "simulator": simulator, "status": status,
-                         "kind": getattr(problem, "kind", "fail") if problem else "pass",
-                         "note": note, "seconds": round(seconds, 1)})
-        print(f"{status:5}  {simulator:9}  {test.name:32}  {seconds:7.1f} s  {note}".rstrip(),
-              flush=True)
+        outcome = judged(simulator, test.name, problem, getattr(problem, "kind", "fail"), seconds, known)
+        results.append(outcome["status"])
+        outcomes.append(outcome)
 
     with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         pending = {}
@@ -481,18 +607,20 @@ def main():
         def submit(label, function, *words):
             pending[pool.submit(timed, function, *words)] = label
 
+        if "verilator" in simulators:
+            options = COVERAGE_OPTIONS if collect else []
+            users = {key: sum(1 for test in tests.values() if (test.filelist, test.top) == key)
+                     for key in models}
+            for (filelist, top), folder in sorted(models.items(), key=lambda item: -users[item[0]]):
+                sources = next(test.sources for test in tests.values()
+                               if (test.filelist, test.top) == (filelist, top))
+                submit(("model", (filelist, top)), build_verilator, sources, top, folder,
+                       args.build_limit, build_jobs, options)
         for test in tests.values():
             if "poppy" in simulators:
                 folder = build / test.name / "poppy"
                 submit(("poppy", test), run_poppy, test, folder, test.limit or args.run_limit,
                        bool(args.rtl))
-        if "verilator" in simulators:
-            options = COVERAGE_OPTIONS if args.coverage else []
-            for (filelist, top), folder in models.items():
-                sources = next(test.sources for test in tests.values()
-                               if (test.filelist, test.top) == (filelist, top))
-                submit(("model", (filelist, top)), build_verilator, sources, top, folder,
-                       args.build_limit, build_jobs, options)
 
         while pending:
             done, _ = cf.wait(pending, return_when=cf.FIRST_COMPLETED)
@@ -511,10 +639,12 @@ def main():
                         else:
                             folder = build / test.name / "verilator"
                             submit(("verilator", test), run_verilator, test, models[subject],
-                                   folder, test.limit or args.run_limit, args.coverage)
+                                   folder, test.limit or args.run_limit, collect)
                 else:
                     report(kind, subject, problem, seconds)
 
+    if collect:
+        record_runs(build, args.build, outcomes, tests, digest)
     failed = results.count("FAIL")
     passed = results.count("PASS") + results.count("XPASS")
     print(f"known issues: {results.count('KNOWN')} failed as listed, "
@@ -525,13 +655,45 @@ def main():
         results_path.parent.mkdir(parents=True, exist_ok=True)
         results_path.write_text(json.dumps(outcomes, indent=1) + "\n")
     if args.coverage:
-        try:
-            covered = report_coverage(tests, build, ROOT / args.waivers, outcomes)
-        except (OSError, ValueError, subprocess.SubprocessError) as error:
-            print(f"coverage: {error}")
-            covered = False
-        return 0 if covered and not failed else 1
+        return coverage_verdict(tests, build, build, outcomes, args) or int(bool(failed))
     return 1 if failed else 0
+
+
+def judged(simulator, name, problem, kind, seconds, known):
+    """The outcome of one run against the known-issues list, printed as it comes."""
+    if problem is None:
+        status = "XPASS" if name in known else "PASS"
+        note = "listed as a known issue" if name in known else ""
+    else:
+        status = "KNOWN" if name in known else "FAIL"
+        note = problem + (f" (known issue: {known[name]})" if name in known else "")
+    print(f"{status:5}  {simulator:9}  {name:32}  {seconds:7.1f} s  {note}".rstrip(), flush=True)
+    return {"test": name, "simulator": simulator, "status": status,
+            "kind": kind if problem else "pass", "problem": problem, "note": note,
+            "seconds": round(seconds, 1)}
+
+
+def coverage_verdict(tests, runs, build, outcomes, args):
+    """Reports coverage of the runs in the folder runs into build; 0 when the goals are met."""
+    try:
+        build.mkdir(parents=True, exist_ok=True)
+        covered = report_coverage(tests, runs, build, ROOT / args.waivers, outcomes)
+    except (OSError, ValueError, subprocess.SubprocessError) as error:
+        print(f"coverage: NOT met: {error}")
+        covered = False
+    return 0 if covered else 1
+
+
+def finish_coverage(args, tests, known, runs, build, record):
+    """Coverage from the recorded Verilator runs of the test target."""
+    outcomes = [judged("verilator", name, record[name]["note"], record[name]["kind"],
+                       record[name]["seconds"], known) for name in tests]
+    failed = sum(1 for item in outcomes if item["status"] == "FAIL")
+    passed = sum(1 for item in outcomes if item["status"] in ("PASS", "XPASS"))
+    print(f"known issues: {sum(1 for item in outcomes if item['status'] == 'KNOWN')} failed as listed, "
+          f"{sum(1 for item in outcomes if item['status'] == 'XPASS')} passed though listed")
+    print(f"{passed} passed, {failed} failed")
+    return coverage_verdict(tests, runs, build, outcomes, args)
 
 
 if __name__ == "__main__":
