@@ -554,6 +554,7 @@ package utm_test_pkg;
   localparam int MaxRunVictims = 8;
   int walk_offsets[WalkKinds][WalkOffsetHigh-WalkOffsetLow+1];
   longint walk_read_cycle[NumQueues];
+  longint last_operation[WalkKinds][NumQueues];
   int answer_count[MaxRunVictims+1];
   longint answer_cycles[MaxRunVictims+1];
   longint answer_longest[MaxRunVictims+1];
@@ -1535,6 +1536,8 @@ package utm_test_pkg;
       move_queue(env, q, away);
       settle(env, 100);
       env.check_registers(0);
+      if (last_operation[WalkNearLink][q] < p.t_last)
+        fail($sformatf("the walk monitor saw no link of %s", p.describe()));
       if (i == rounds - 1) begin
         resume_all(env);
         env.wait_drained();
@@ -1575,6 +1578,8 @@ package utm_test_pkg;
       move_queue(env, q, away);
       settle(env, 100);
       env.check_registers(0);
+      if (last_operation[WalkNearUnlink][q] < video.t_first)
+        fail($sformatf("the walk monitor saw no eviction from queue %0d by %s", q, video.describe()));
       if (!video.admitted || video.victim_count != 1)
         fail($sformatf("%s does not evict exactly one packet in the model", video.describe()));
       if (i == rounds - 1) begin

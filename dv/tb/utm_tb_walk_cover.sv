@@ -39,6 +39,7 @@ module utm_tb_walk_cover
     if (read_at[q] >= 0) count(kind, int'(read_at[q] - t));
     taken[kind][q][taken_next[kind][q]] = t;
     taken_next[kind][q] = (taken_next[kind][q] + 1) % Recent;
+    last_operation[kind][q] = t;
     if (utm_tb_pkg::debug)
       utm_tb_pkg::note($sformatf(
                        "walk monitor: %s of queue %0d taken in cycle %0d",
