@@ -1327,6 +1327,59 @@ package utm_test_pkg;
     env.check_registers();
   endtask
 
+  // Two queues alone in class 0, with quanta of 9,216 and 64 bytes. The wide
+  // queue's bound is then three decisions of its class, so the narrow queue
+  // may take at most two in a row while the wide one holds a packet.
+  task automatic queue_bound(utm_env env);
+    localparam int Wide = 0;
+    localparam int Narrow = 1;
+    utm_config cfg;
+    utm_packet sent[$];
+    int run = 0;
+    int longest = 0;
+    env.watchdog = 1_500_000;
+    env.reset();
+    cfg = env.shadow.copy();
+    for (int q = 2; q < 8; q++) cfg.queue_class[q] = 1;
+    cfg.queue_quantum[Wide] = MaxLenBytes;
+    cfg.queue_quantum[Narrow] = MinLenBytes;
+    env.configure(cfg);
+
+    // Both queues fill while class 0 is paused, then drain together
+    for (int round = 0; round < 4; round++) begin
+      env.pause.value = 8'h01;
+      for (int i = 0; i < 8; i++) begin
+        sent.push_back(env.packet(Wide, (i % 2 == 0) ? MaxLenBytes : env.rng.range(MaxLenBytes - 256, MaxLenBytes)));
+        for (int j = 0; j < 6; j++) sent.push_back(env.packet(Narrow, MinLenBytes));
+      end
+      settle(env);
+      resume_all(env);
+      env.wait_drained();
+    end
+    check_delivery(env);
+    env.check_registers();
+
+    // Narrow packets chosen back to back while a wide packet waited linked
+    sent.sort() with (item.t_present);
+    foreach (sent[i]) begin
+      bit waiting = 0;
+      if (!sent[i].seen) continue;
+      if (sent[i].queue == Wide) begin
+        run = 0;
+        continue;
+      end
+      foreach (sent[j])
+        if (sent[j].queue == Wide && sent[j].seen && sent[j].t_last + LinkMax < sent[i].choose_low &&
+            sent[j].t_present > sent[i].t_present)
+          waiting = 1;
+      run = waiting ? run + 1 : 0;
+      if (run > longest) longest = run;
+    end
+    note($sformatf("the narrow queue took at most %0d decisions in a row while the wide queue waited", longest));
+    if (longest > 2) fail($sformatf("the wide queue waited %0d decisions, over its bound of three", longest));
+    if (longest < 2) fail("the wide queue never waited two decisions, so the bound is not reached");
+  endtask
+
   string names[$] = '{
       "smoke",
       "random_backpressure",
@@ -1362,7 +1415,8 @@ package utm_test_pkg;
       "audio_behind_control_100m",
       "audio_behind_jumbo_100m",
       "map_walk_offsets",
-      "map_commit_in_run"
+      "map_commit_in_run",
+      "queue_bound"
   };
 
   function automatic bit known_test(string name);
@@ -1417,6 +1471,7 @@ package utm_test_pkg;
       "audio_behind_jumbo_100m": audio_behind_jumbo(env, 0);
       "map_walk_offsets": map_walk_offsets(env);
       "map_commit_in_run": map_commit_in_run(env);
+      "queue_bound": queue_bound(env);
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
