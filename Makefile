@@ -47,9 +47,10 @@ elab-%:
 test:
 	$(TEST_RUNNER) -j $(JOBS) --build $(BUILD)/test $(TESTS)
 
-# Line, branch and cover point coverage of the test list under Verilator
+# Line, branch and cover point coverage of the test list under Verilator,
+# merged from the runs of test when they were made from the same sources
 coverage:
-	$(TEST_RUNNER) -j $(JOBS) --coverage --build $(BUILD)/coverage
+	$(TEST_RUNNER) -j $(JOBS) --coverage --reuse $(BUILD)/test --build $(BUILD)/coverage
 
 # Planted faults of the units in dv/mutants/joined.list, each on its own copy of rtl/
 mutants:

@@ -91,8 +91,8 @@ cycles from what the ports showed.
    Link (ENQ)            From the cycle after the last beat to the cycle before the packet is
                          presented. While it has not been presented, up to 40 cycles after the
                          last beat, or the end of a run that holds it.
-   Drop, charge          The decision window of the packet plus 16 cycles, and two cycles for
-                         each victim of its run.
+   Drop, charge          From the start of the decision window of the packet to 16 cycles after
+                         its end, plus two cycles for each victim of its run.
    Eviction (PUSH)       The same window, of the arrival that evicts.
    Discard credit        From the decision to 16 cycles after the later of the decision and the
                          last beat, or the end of a run under way.
@@ -164,11 +164,16 @@ Cover points
 ------------
 
 The model and the bus models sample covergroups, declared in the model's
-package, at the events below. ``make coverage`` merges them over the test list
-under Verilator and fails when a bin is never hit. Pairs that cannot occur,
-such as a lossless class that evicts, have no bin of their own, because
-Verilator does not support excluding bins from a cross. The string counters
-that each test prints at its end are kept for the tests' own checks.
+package, at the events below. ``make test`` builds its Verilator models with
+line, branch and cover point coverage of the RTL, and every run keeps its data.
+``make coverage`` merges those runs when they were made from the same sources
+and test list, and otherwise runs the list itself under Verilator. It fails,
+and says why in its last line, when the RTL's lines or branches fall under
+90 %, when a bin is never hit, or when a covergroup of the table below left no
+data. Pairs that cannot occur, such as a lossless class that evicts, have no
+bin of their own, because Verilator does not support excluding bins from a
+cross. The string counters that each test prints at its end are kept for the
+tests' own checks.
 
 .. table:: Covergroups
 
@@ -267,6 +272,9 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
    audio_behind_control_100m    100 Mb/s, port burst 0, audio arrival bisected to the       latency under serialization of
                                 cycle from which a 9,216-byte class 6 packet goes first     9,216 bytes plus 100 cycles
    audio_behind_jumbo_100m      The same with the jumbo in class 0, a DWRR class            as above
+   queue_bound                  Two queues alone in class 0 with quanta of 9,216 and 64     the wide queue waits two
+                                bytes, filled while paused, so the wide queue's bound is    decisions and never three,
+                                three decisions                                             ``reach_queue_bound``
    ===========================  ==========================================================  ===============================
 
 Port rates are the real rates in bytes per cycle at 450 MHz (1,820, 45,511 and
@@ -335,9 +343,16 @@ beat comes 14 cycles or more before the jumbo's expected first beat, and waits
 for it from 13 cycles on, on both simulators. The worst latency is that of the
 first waiting sample.
 
-The runner's coverage mode, run over the top-level tests alone under
-Verilator, hit all 40 bins of the covergroups, with 99.6 % of the RTL lines and
-98.9 % of its branches.
+``make coverage`` merged the 47 Verilator runs that ``make test`` left of the
+whole list and measured 99.8 % of the RTL's lines (1,754 of 1,757) and 98.4 %
+of its branches (628 of 638), with no exclusion. It hit all 48 cover points:
+the 40 bins of the covergroups and the eight cover properties of the bound
+proof checkers, of which ``reach_queue_bound`` is reached only by
+``queue_bound``. The lines missed are default arms of state machines, and most
+of the branches missed are in the dequeue FIFO. That run of ``make test`` took
+24 minutes on eight cores that other jobs shared, the longest runs being the
+two ``audio_behind`` tests under Verilator at about 720 seconds each, and
+``make coverage`` then took under two seconds.
 
 Limits
 ------
