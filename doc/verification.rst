@@ -405,12 +405,30 @@ assertion needed rewriting.
 The hold check sees a waiting request only while the buffer manager's splice
 queue of that source is full, and no top-level test fills one. A probe that
 counted the cycles in which a splice request was valid and not ready found none
-in any of the 35 top-level tests on the simulator. This check and the hold
-checks in the three sources' own checkers are therefore shown to work only on a
-fault that floods a splice queue. The runs are listed below, together with the
-splice pick bound (the pick and the last grant name one of the three sources),
-which came with the buffer manager's fix for the elaboration warnings. The
-faults are deliberate test bugs, each applied to a copy of ``rtl/`` and run
+in any of the 35 top-level tests on the simulator. The release queue cannot
+fill at the top level at all, because dequeue reads one beat a cycle and a
+packet has at least four beats, so releases come at least four cycles apart,
+while the buffer manager takes a waiting release within four cycles (two other
+sources ahead of it and one chain write, which the ingress makes at most once
+in eight cycles).
+
+The splice case of the queue manager's unit testbench (``qmgr_unit`` and
+``qmgr_unit_small``) fills every splice queue on purpose. Each source offers
+its chains back to back, first alone and then all three together, while the
+testbench's writer makes a chain write in every cycle for 20 cycles, which
+keeps the free list from taking any splice. Two more bursts of all three run
+with no chain writes and with chain writes in half the cycles. The test fails
+unless each source waited at its full queue for at least four cycles in a row
+and all three waited together for at least four cycles, and the model checks
+that every chain returns to the free list exactly once. At the unit level the
+testbench drives the three sources itself, so the hold check there watches the
+testbench. The hold checks in the ingress, dequeue and pushout checkers are
+still shown to work only on a fault that floods a splice queue.
+
+The runs are listed below, together with the splice pick bound (the pick and
+the last grant name one of the three sources), which came with the buffer
+manager's fix for the elaboration warnings, and the bound of the splice queues.
+The faults are deliberate test bugs, each applied to a copy of ``rtl/`` and run
 with ``tools/run_tests.py --rtl``. Verilator stops at the first failing
 assertion, so where another one failed first its model was run again with
 ``+verilator+error+limit+100000``.
@@ -425,6 +443,9 @@ assertion, so where another one failed first its model was run again with
                                                                                            after other checks     after other checks
    Splice pick bound   ``utm_bufmgr.sv``, ``last_grant <=     top_pushout_release_discard  fires, the first       fires, the first
                        grant + 1'b1``                                                      check to fail          check to fail
+   Splice queue bound  ``utm_bufmgr.sv``, a full queue still  qmgr_unit, qmgr_unit_small   fires on sources 0, 1  fires on source 0,
+                       ready (``source_ready[s] = rst_n``)                                 and 2 in the splice    the first check to
+                                                                                           case                   fail
    ==================  =====================================  ===========================  =====================  =====================
 
 In the pushout run the simulator also fires in earlier cycles, because the
@@ -433,6 +454,12 @@ Faults that flood the release source (a release offered on every beat read)
 and the discard source (a discard on every beat written) were tried as well.
 Only the simulator fired on them, and only on those unknown values, never on a
 changed request, so they are not in the table.
+
+Before the splice case, ``qmgr_unit_small`` passed with the splice queue fault,
+and ``qmgr_unit`` caught it only on the pushout queue, which its random traffic
+fills now and then. A copy of the unit testbench whose pushout source drops its
+waiting request in the splice case fires the hold check on source 2 as the
+first failure on both simulators.
 
 Formal proofs
 -------------

@@ -10,6 +10,9 @@ module tb;
   localparam int unsigned FreeLatency = 32;
   localparam int SlackLow = -2;
   localparam int SlackHigh = 12;
+  localparam int SpliceChains = (NumCells >= 64) ? 8 : 4;
+  localparam int SpliceStall = 20;
+  localparam int MinSpliceHold = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -86,6 +89,7 @@ module tb;
     bit    walk_guard;
     int    walk_queue;
     bit    splice[3];
+    bit    splice_waiting[3];
     cell_t splice_first[3];
     cell_t splice_last[3];
     bit    read;
@@ -142,6 +146,11 @@ module tb;
   // Free cell liveness
   int free_starved;
 
+  // Splice requests held at a full queue, per burst
+  int splice_wait_run[3];
+  int hold_longest[3];
+  int hold_all;
+
   // Event counts for the summary
   int count_links;
   int count_pops;
@@ -151,6 +160,8 @@ module tb;
   int count_unlinks_refused;
   int count_splices[3];
   int count_held_waits;
+  int count_splice_waits[3];
+  int count_all_splices_waiting;
   int count_buffer_full;
   int peak_queued;
 
@@ -274,6 +285,7 @@ module tb;
     link_hold = '0;
     foreach (hold_timer[k]) hold_timer[k] = 0;
     free_starved = 0;
+    foreach (splice_wait_run[s]) splice_wait_run[s] = 0;
   endfunction
 
   function automatic void check_queue(int q, queue_view_t v, string when);
@@ -687,6 +699,21 @@ module tb;
       end
     end
 
+    // A source waits only while its splice queue is full
+    for (int s = 0; s < 3; s++) begin
+      if (seen.splice_waiting[s]) begin
+        count_splice_waits[s]++;
+        splice_wait_run[s]++;
+        if (splice_wait_run[s] > hold_longest[s]) hold_longest[s] = splice_wait_run[s];
+      end else begin
+        splice_wait_run[s] = 0;
+      end
+    end
+    if (seen.splice_waiting[0] && seen.splice_waiting[1] && seen.splice_waiting[2]) begin
+      count_all_splices_waiting++;
+      hold_all++;
+    end
+
     if (settled()) begin
       for (int q = 0; q < NumQueues; q++) check_queue(q, queues.view(q), "at rest");
     end
@@ -984,12 +1011,15 @@ module tb;
     seen.walk_guard = walk_guard;
     seen.walk_queue = walk_queue;
     seen.splice[0] = discard_splice.valid && discard_splice.ready;
+    seen.splice_waiting[0] = discard_splice.valid && !discard_splice.ready;
     seen.splice_first[0] = discard_splice.first;
     seen.splice_last[0] = discard_splice.last;
     seen.splice[1] = release_splice.valid && release_splice.ready;
+    seen.splice_waiting[1] = release_splice.valid && !release_splice.ready;
     seen.splice_first[1] = release_splice.first;
     seen.splice_last[1] = release_splice.last;
     seen.splice[2] = pushout_splice.valid && pushout_splice.ready;
+    seen.splice_waiting[2] = pushout_splice.valid && !pushout_splice.ready;
     seen.splice_first[2] = pushout_splice.first;
     seen.splice_last[2] = pushout_splice.last;
     seen.read = linkrd.rd_valid;
@@ -1724,6 +1754,157 @@ module tb;
     count_cells("after refill");
   endtask
 
+  // Splice queues filled to their depth and held there
+
+  // One burst of splices from the chosen sources. Each source offers its
+  // chains back to back. Chain writes own the link RAM's write port, so a
+  // chain write in every cycle of the stall keeps the free list from taking
+  // any splice, and later ones come in chain_percent of the cycles. Release
+  // keeps at most two packets handed over, as dequeue does, so its third
+  // request waits only once the first two are in the queue.
+  task automatic splice_burst(string label, bit use_discard, bit use_release, bit use_pushout,
+                              int stall, int chain_percent);
+    int longest = (NumCells >= 64) ? 3 * int'(CellBytes) : int'(MinLenBytes);
+    cell_t pair[$];
+    cell_t chain_first[$];
+    cell_t chain_last[$];
+    int release_queues[$];
+    bit pop_pending = 0;
+    int pop_queue = 0;
+    bit release_strobe = 0;
+    cell_t release_first = '0;
+    int waited = 0;
+
+    // Chains to discard, victims to splice and packets to pop
+    take_cells(2, pair);
+    if (use_discard) begin
+      for (int i = 0; i < SpliceChains; i++) begin
+        cell_t chain[$];
+        take_cells(int'(cells_of(len_t'(rng.range(int'(MinLenBytes), longest)))), chain);
+        chain_first.push_back(chain[0]);
+        chain_last.push_back(chain[chain.size()-1]);
+      end
+    end
+    if (use_pushout) begin
+      for (int i = 0; i < SpliceChains; i++) begin
+        add_packet(i % NumQueues, len_t'(rng.range(int'(MinLenBytes), longest)));
+      end
+      step(4);
+      for (int i = 0; i < SpliceChains; i++) begin
+        int q = i % NumQueues;
+        if (i >= NumQueues) step(4);
+        unlink_now(q, queues.tail(q).first);
+      end
+      step(OutcomeLatency);
+      if (victims.size() != SpliceChains)
+        fail($sformatf("%s: %0d victims unlinked, expected %0d", label, victims.size(), SpliceChains
+             ));
+    end
+    if (use_release) begin
+      for (int i = 0; i < SpliceChains; i++) begin
+        add_packet(i % NumQueues, len_t'(rng.range(int'(MinLenBytes), longest)));
+        release_queues.push_back(i % NumQueues);
+      end
+      step(4);
+    end
+
+    foreach (hold_longest[s]) hold_longest[s] = 0;
+    hold_all = 0;
+    while (stall > 0 || chain_first.size() != 0 || victims.size() != 0 ||
+           release_queues.size() != 0 || pop_pending || pop_checking || pop_expect.size() != 0 ||
+           deq_list.size() != 0 || release_strobe) begin
+      int handed;
+      begin_cycle();
+      handed = reading_set.size() + pop_expect.size() + int'(pop_checking) + int'(pop_pending);
+      if (stall > 0 || rng.chance(chain_percent)) begin
+        cells.chain_valid = 1'b1;
+        cells.chain_cell  = pair[0];
+        cells.chain_next  = pair[1];
+      end
+      if (chain_first.size() != 0) begin
+        discard_splice.valid = 1'b1;
+        discard_splice.first = chain_first[0];
+        discard_splice.last  = chain_last[0];
+      end
+      if (release_strobe) begin
+        pkt.released = 1'b1;
+        pkt.released_first = release_first;
+      end
+      if (deq_list.size() != 0) begin
+        release_splice.valid = 1'b1;
+        release_splice.first = deq_list[0].first;
+        release_splice.last  = deq_list[0].last;
+      end
+      if (!pop_pending && release_queues.size() != 0 && handed < 2) begin
+        pop_pending = 1;
+        pop_queue   = release_queues.pop_front();
+      end
+      if (pop_pending) begin
+        pop.valid = 1'b1;
+        pop.queue = queue_t'(pop_queue);
+      end
+      if (victims.size() != 0) begin
+        pushout_splice.valid = 1'b1;
+        pushout_splice.first = victims[0].first;
+        pushout_splice.last  = victims[0].last;
+      end
+      end_cycle();
+
+      if (stall > 0) stall--;
+      release_strobe = 0;
+      if (seen.splice[0]) begin
+        void'(chain_first.pop_front());
+        void'(chain_last.pop_front());
+      end
+      if (seen.splice[1]) begin
+        release_strobe = 1;
+        release_first  = deq_list[0].first;
+        void'(deq_list.pop_front());
+      end
+      if (seen.splice[2]) void'(victims.pop_front());
+      if (seen.pop) pop_pending = 0;
+      if (++waited > 4000) begin
+        fail($sformatf("%s: splices did not drain", label));
+        break;
+      end
+    end
+    step(4);
+    discard_now(pair[0], pair[1]);
+    step(8);
+    $display("%s: longest holds %0d discard, %0d release, %0d pushout, %0d cycles all three",
+             label, hold_longest[0], hold_longest[1], hold_longest[2], hold_all);
+  endtask
+
+  task automatic test_splice_fill();
+    string names[3] = '{"discard", "release", "pushout"};
+
+    // Each source alone against a full stall
+    for (int s = 0; s < 3; s++) begin
+      splice_burst($sformatf("%s splices", names[s]), s == 0, s == 1, s == 2, SpliceStall, 0);
+      if (hold_longest[s] < MinSpliceHold)
+        fail($sformatf(
+             "%s splice queue held full for %0d cycles, expected %0d or more",
+             names[s],
+             hold_longest[s],
+             MinSpliceHold
+             ));
+    end
+
+    // All three at once
+    splice_burst("all splices", 1, 1, 1, SpliceStall, 0);
+    if (hold_all < MinSpliceHold)
+      fail($sformatf(
+           "all three splice queues full together for %0d cycles, expected %0d or more",
+           hold_all,
+           MinSpliceHold
+           ));
+    splice_burst("all splices, no stall", 1, 1, 1, 0, 0);
+    if (hold_longest[0] + hold_longest[2] == 0)
+      fail("three sources at once left every splice queue short of full");
+    splice_burst("all splices, chain writes", 1, 1, 1, 0, 50);
+    count_cells("splice fill");
+  endtask
+
   task automatic test_reset_mid_traffic();
     agents_on = 1;
     set_rates(60, 80, 5, 40, 50, 20, 20, 70, 10, 1, 1, 10);
@@ -1822,6 +2003,7 @@ module tb;
     test_walk_guard();
     count_cells("directed");
     test_free_refill();
+    test_splice_fill();
 
     spec_rate = 30;
     set_rates(50, 80, 5, 40, 50, 30, 20, 70, 10, 1, 1, 10);
@@ -1856,6 +2038,9 @@ module tb;
              count_unlinks_refused);
     $display("splices %0d discard, %0d release, %0d pushout; %0d link waits on hold",
              count_splices[0], count_splices[1], count_splices[2], count_held_waits);
+    $display("splices waiting at a full queue %0d discard, %0d release, %0d pushout; all three %0d",
+             count_splice_waits[0], count_splice_waits[1], count_splice_waits[2],
+             count_all_splices_waiting);
     $display("peak %0d cells queued, %0d cycles with no free cell", peak_queued, count_buffer_full);
     $display("%0d unlinks not confirmed, %0d pops held back by the walk guard", count_unconfirmed,
              count_guarded_pops);
