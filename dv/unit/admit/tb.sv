@@ -6,6 +6,7 @@ module tb;
   localparam int AudioClass = NumClasses - 1;
   localparam int VideoClass = (NumClasses > 2) ? 5 : 1;
   localparam int Watchdog = 5000;
+  localparam int ErrorLimit = 20;
   localparam int StormArrivals = (NumCells > 64) ? 64 : NumCells - 2;
 
   logic clk;
@@ -179,13 +180,21 @@ module tb;
   int count_quiet_checks;
   int count_negative_free;
 
-  // Past a few dozen errors the counters are beyond repair and later phases could
-  // wait for ever, so we stop.
   function automatic void fail(string text);
     errors++;
     $error("cycle %0d: %s", cycle, text);
-    if (errors + model.errors > 40) $fatal(1, "admit unit test: stopped after %0d errors", errors);
   endfunction
+
+  // Past the error limit the counters are beyond repair and later phases could
+  // wait for ever, so we stop.
+  always @(posedge clk) begin
+    if (model != null && errors + model.errors >= ErrorLimit) begin
+      report();
+      $display("TEST FAILED admit unit test with %0d errors, the limit, at cycle %0d",
+               errors + model.errors, cycle);
+      $fatal(1, "admit unit test stopped at the error limit");
+    end
+  end
 
   function automatic int random_range(int low, int high);
     return (high <= low) ? low : low + int'($urandom_range(0, high - low));
@@ -1462,6 +1471,17 @@ module tb;
     phase_walk_race();
     phase_random(24, arrivals);
 
+    report();
+    errors += model.errors;
+    if (errors != 0) begin
+      $display("TEST FAILED admit unit test with %0d errors", errors);
+      $fatal(1, "admit unit test: %0d errors", errors);
+    end
+    $display("TEST PASSED admit unit test");
+    $finish;
+  end
+
+  function automatic void report();
     $display("decisions: %0d admitted, %0d by pushout, %0d dropped, %0d victims",
              model.decisions[OutcomeAdmit], model.decisions[OutcomeRun],
              model.decisions[OutcomeDrop], model.victims_total);
@@ -1473,13 +1493,6 @@ module tb;
     $display("events: %0d speculative unlinks not confirmed", count_unconfirmed);
     $display("events: %0d pause rises, %0d falls, %0d counter checks, %0d decisions with F < 0",
              count_pause_rise, count_pause_fall, count_quiet_checks, count_negative_free);
-    errors += model.errors;
-    if (errors != 0) begin
-      $display("TEST FAILED admit unit test with %0d errors", errors);
-      $fatal(1, "admit unit test: %0d errors", errors);
-    end
-    $display("TEST PASSED admit unit test");
-    $finish;
-  end
+  endfunction
 
 endmodule

@@ -6,6 +6,7 @@ module tb;
 
   localparam int unsigned Seed = 32'h5eed_0001;
   localparam int unsigned CycleLimit = 400_000;
+  localparam int unsigned ErrorLimit = 20;
   localparam int unsigned OutcomeLatency = 6;
   localparam int unsigned FreeLatency = 32;
   localparam int SlackLow = -2;
@@ -2033,6 +2034,13 @@ module tb;
     empty_queues();
     count_cells("final");
 
+    report();
+    if (errors == 0) $display("TEST PASSED after %0d cycles", cycle_count);
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  function automatic void report();
     $display("links %0d, pops %0d (refused %0d empty, %0d on slack), unlinks %0d (refused %0d)",
              count_links, count_pops, count_pops_empty, count_pops_slack, count_unlinks,
              count_unlinks_refused);
@@ -2044,9 +2052,15 @@ module tb;
     $display("peak %0d cells queued, %0d cycles with no free cell", peak_queued, count_buffer_full);
     $display("%0d unlinks not confirmed, %0d pops held back by the walk guard", count_unconfirmed,
              count_guarded_pops);
-    if (errors == 0) $display("TEST PASSED after %0d cycles", cycle_count);
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+  endfunction
+
+  // A planted fault can fail a check in every cycle, so the run ends at the error limit
+  always @(posedge clk) begin
+    if (errors >= ErrorLimit) begin
+      report();
+      $display("TEST FAILED with %0d errors, the limit, after %0d cycles", errors, cycle_count);
+      $fatal(1, "queue manager unit test stopped at the error limit");
+    end
   end
 
 endmodule

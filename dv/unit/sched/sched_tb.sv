@@ -5,6 +5,7 @@ module sched_tb;
 
   localparam int unsigned QueuesPerClass = NumQueues / NumClasses;
   localparam int unsigned WatchdogCycles = 50000;
+  localparam int unsigned ErrorLimit = 20;
   localparam int unsigned DecisionLimit = 8;
   localparam longint OneHundredMegabit = 1820;
 
@@ -130,9 +131,16 @@ module sched_tb;
     return $urandom_range(max_length[q], min_length[q]);
   endfunction
 
+  // A planted fault can fail a check in every cycle, so the run ends at the
+  // error limit with the report of the test under way.
   task automatic fail(string message);
     errors++;
     $error("%s: cycle %0d: %s", test_name, cycle, message);
+    if (errors >= ErrorLimit) begin
+      report();
+      $display("TEST FAILED: %0d errors, the limit, in test %s", errors, test_name);
+      $fatal(1, "scheduler unit test stopped at the error limit");
+    end
   endtask
 
   // Configuration helpers
