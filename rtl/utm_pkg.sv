@@ -83,6 +83,13 @@ package utm_pkg;
   typedef logic [LenWidth-1:0] len_t;
   typedef logic [PktCellsWidth-1:0] pkt_cells_t;
 
+  // Signed figures of admission. O - R, F and F + E lie within one buffer
+  // either way of zero, and the decision sums within two.
+  typedef logic signed [CountWidth:0] space_t;
+  typedef logic signed [CountWidth+1:0] sum_t;
+  typedef logic signed [CountWidth:0] excess_t;
+  typedef logic signed [CountWidth+1:0] headroom_t;
+
   // Ingress-side configuration of one class
   typedef struct packed {
     logic lossless;

@@ -29,6 +29,7 @@ utm_ingress.sv
 utm_bufmgr.sv
 utm_qmgr_wbuf.sv
 utm_qmgr.sv
+utm_admit_counters.sv
 utm_admit.sv
 utm_pushout.sv
 utm_sched_rr.sv

@@ -9,6 +9,7 @@
 ../../../rtl/utm_splice_if.sv
 ../../../rtl/utm_stat_if.sv
 ../../../rtl/utm_unlink_if.sv
+../../../rtl/utm_admit_counters.sv
 ../../../rtl/utm_admit.sv
 ../../../rtl/utm_pushout.sv
 ../../sva/utm_admit_sva.sv
