@@ -248,6 +248,22 @@ module tb;
     end
   endfunction
 
+  // The reset map, and every class lossy with no reserve and the largest alpha
+  function automatic void open_config(output pool_t p[NumClasses], output int m[NumQueues]);
+    reset_config(p, m);
+    for (int k = 0; k < NumClasses; k++) begin
+      p[k] = '{
+          lossless: 0,
+          pushout: 0,
+          alpha: AlphaMax,
+          reserve: 0,
+          headroom: 0,
+          xoff: 0,
+          xon: 0
+      };
+    end
+  endfunction
+
   // A legal configuration: reserves and lossless headrooms never sum past the buffer
   function automatic void random_config(output pool_t p[NumClasses], output int m[NumQueues],
                                         input bit full_budget, input bit new_map);
@@ -891,22 +907,13 @@ module tb;
     while (write_list.size() > 0 || link_fifo.size() > 0) @(negedge clk);
   endtask
 
-  // Video storm: 64-byte arrivals back to back, each evicting one 64-byte packet
-  task automatic phase_storm();
+  // Pools with no reserve, the queues of class 0 filled with 64-byte packets up
+  // to the whole buffer in pushout mode, so that no threshold stops them, then
+  // pushout moved to the video class
+  task automatic fill_for_video();
     pool_t p[NumClasses];
     int m[NumQueues];
-    reset_config(p, m);
-    for (int k = 0; k < NumClasses; k++) begin
-      p[k] = '{
-          lossless: 0,
-          pushout: 0,
-          alpha: AlphaMax,
-          reserve: 0,
-          headroom: 0,
-          xoff: 0,
-          xon: 0
-      };
-    end
+    open_config(p, m);
     p[0].pushout = 1;
     default_traffic();
     pct_unlink_ready = 100;
@@ -921,6 +928,11 @@ module tb;
     p[0].pushout = 0;
     p[VideoClass].pushout = 1;
     commit(p, m);
+  endtask
+
+  // Video storm: 64-byte arrivals back to back, each evicting one 64-byte packet
+  task automatic phase_storm();
+    fill_for_video();
 
     length_mode = 1;
     fixed_length = MinLenBytes;
@@ -975,35 +987,8 @@ module tb;
   end
 
   task automatic phase_victim_runs();
-    pool_t p[NumClasses];
-    int m[NumQueues];
     int victims_wanted[2] = '{2, 4};
-    reset_config(p, m);
-    for (int k = 0; k < NumClasses; k++) begin
-      p[k] = '{
-          lossless: 0,
-          pushout: 0,
-          alpha: AlphaMax,
-          reserve: 0,
-          headroom: 0,
-          xoff: 0,
-          xon: 0
-      };
-    end
-    p[0].pushout = 1;
-    default_traffic();
-    pct_unlink_ready = 100;
-    pct_splice_ready = 100;
-    release_max = 4;
-    pct_pop = 0;
-    commit(p, m);
-    for (int q = 0; q < NumQueues; q++) begin
-      if (m[q] == 0) fill_class(q, MinLenBytes, NumCells * (q + 1) / (NumQueues / NumClasses));
-    end
-    fill_class(0, MinLenBytes, NumCells);
-    p[0].pushout = 0;
-    p[VideoClass].pushout = 1;
-    commit(p, m);
+    fill_for_video();
 
     foreach (victims_wanted[i]) begin
       int victims_before;
@@ -1052,18 +1037,7 @@ module tb;
     int per_class = NumQueues / NumClasses;
     int victims_before;
     if (NumClasses <= 2) return;
-    reset_config(p, m);
-    for (int k = 0; k < NumClasses; k++) begin
-      p[k] = '{
-          lossless: 0,
-          pushout: 0,
-          alpha: AlphaMax,
-          reserve: 0,
-          headroom: 0,
-          xoff: 0,
-          xon: 0
-      };
-    end
+    open_config(p, m);
     p[0].reserve = 9;
     p[0].pushout = 1;
     p[1].pushout = 1;
@@ -1164,18 +1138,7 @@ module tb;
     int m[NumQueues];
     int low_length;
     low_length = 2 * CellBytes;
-    reset_config(p, m);
-    for (int k = 0; k < NumClasses; k++) begin
-      p[k] = '{
-          lossless: 0,
-          pushout: 0,
-          alpha: AlphaMax,
-          reserve: 0,
-          headroom: 0,
-          xoff: 0,
-          xon: 0
-      };
-    end
+    open_config(p, m);
     p[VideoClass].pushout = 1;
     for (int offset = -3; offset <= 4; offset++) begin
       for (int wanted = 1; wanted <= 2; wanted++) begin
@@ -1209,18 +1172,7 @@ module tb;
     pool_t p[NumClasses];
     int m[NumQueues];
     int per_class = NumQueues / NumClasses;
-    reset_config(p, m);
-    for (int k = 0; k < NumClasses; k++) begin
-      p[k] = '{
-          lossless: 0,
-          pushout: 0,
-          alpha: AlphaMax,
-          reserve: 0,
-          headroom: 0,
-          xoff: 0,
-          xon: 0
-      };
-    end
+    open_config(p, m);
     p[VideoClass].pushout = 1;
     for (int round = 0; round < rounds; round++) begin
       default_traffic();
@@ -1291,18 +1243,7 @@ module tb;
     int m_next[NumQueues];
     int race_queues[$];
     int per_class = NumQueues / NumClasses;
-    reset_config(p, m);
-    for (int k = 0; k < NumClasses; k++) begin
-      p[k] = '{
-          lossless: 0,
-          pushout: 0,
-          alpha: AlphaMax,
-          reserve: 0,
-          headroom: 0,
-          xoff: 0,
-          xon: 0
-      };
-    end
+    open_config(p, m);
     race_queues.push_back(NumQueues - 1);
     race_queues.push_back(NumQueues / 2);
     default_traffic();

@@ -822,11 +822,7 @@ module tb;
         end
       end
       WriterLinking: begin
-        qlink.valid  = 1'b1;
-        qlink.queue  = queue_t'(writer_queue);
-        qlink.first  = writer_first;
-        qlink.last   = writer_prev;
-        qlink.length = writer_length;
+        drive_link(writer_queue, writer_first, writer_prev, writer_length);
       end
       default: begin
         discard_splice.valid = 1'b1;
@@ -847,8 +843,7 @@ module tb;
       end
     end
     if (scheduler_active) begin
-      pop.valid = 1'b1;
-      pop.queue = queue_t'(scheduler_queue);
+      drive_pop(scheduler_queue);
     end
   endfunction
 
@@ -896,9 +891,7 @@ module tb;
       pushout_confirm = rng.chance(spec_rate) ? rng.chance(50) : 1'b1;
     end
     if (pushout_active) begin
-      unlink.valid  = 1'b1;
-      unlink.queue  = queue_t'(pushout_queue);
-      unlink.victim = pushout_victim;
+      drive_unlink(pushout_queue, pushout_victim);
     end
   endfunction
 
@@ -1119,7 +1112,50 @@ module tb;
     agents_on = 0;
   endtask
 
+  // Reads and releases of what dequeue holds, then the agents settle
+  task automatic quiesce_reads(string label);
+    agents_on = 1;
+    set_rates(0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 0, 0);
+    quiesce(label);
+    agents_on = 0;
+  endtask
+
   // Directed helpers, each in its own cycles with the agents off
+
+  // Requests driven in the current cycle
+  function automatic void drive_link(int q, cell_t first, cell_t last, len_t length);
+    qlink.valid  = 1'b1;
+    qlink.queue  = queue_t'(q);
+    qlink.first  = first;
+    qlink.last   = last;
+    qlink.length = length;
+  endfunction
+
+  function automatic void drive_pop(int q);
+    pop.valid = 1'b1;
+    pop.queue = queue_t'(q);
+  endfunction
+
+  function automatic void drive_unlink(int q, cell_t victim);
+    unlink.valid  = 1'b1;
+    unlink.queue  = queue_t'(q);
+    unlink.victim = victim;
+  endfunction
+
+  // Requests of one queue that were not taken, driven again until they are
+  task automatic retry_untaken(int q, cell_t first, cell_t last, len_t length, cell_t victim,
+                               bit link_left, bit pop_left, bit unlink_left);
+    while (link_left || pop_left || unlink_left) begin
+      begin_cycle();
+      if (link_left) drive_link(q, first, last, length);
+      if (pop_left) drive_pop(q);
+      if (unlink_left) drive_unlink(q, victim);
+      end_cycle();
+      if (seen.link) link_left = 0;
+      if (seen.pop) pop_left = 0;
+      if (seen.unlink) unlink_left = 0;
+    end
+  endtask
 
   task automatic take_cells(int count, output cell_t taken[$]);
     int waited = 0;
@@ -1155,11 +1191,7 @@ module tb;
     int waited = 0;
     do begin
       begin_cycle();
-      qlink.valid  = 1'b1;
-      qlink.queue  = queue_t'(q);
-      qlink.first  = first;
-      qlink.last   = last;
-      qlink.length = length;
+      drive_link(q, first, last, length);
       end_cycle();
       if (++waited > 100) begin
         fail("link never taken");
@@ -1172,8 +1204,7 @@ module tb;
     int waited = 0;
     do begin
       begin_cycle();
-      pop.valid = 1'b1;
-      pop.queue = queue_t'(q);
+      drive_pop(q);
       end_cycle();
       if (++waited > 100) begin
         fail("pop never taken");
@@ -1186,9 +1217,7 @@ module tb;
     int waited = 0;
     do begin
       begin_cycle();
-      unlink.valid  = 1'b1;
-      unlink.queue  = queue_t'(q);
-      unlink.victim = victim;
+      drive_unlink(q, victim);
       end_cycle();
       if (++waited > 100) begin
         fail("unlink never taken");
@@ -1319,11 +1348,7 @@ module tb;
     add_packet(q, len_t'(200));
     make_packet(len_t'(64), first, last);
     begin_cycle();
-    qlink.valid  = 1'b1;
-    qlink.queue  = queue_t'(q);
-    qlink.first  = first;
-    qlink.last   = last;
-    qlink.length = len_t'(64);
+    drive_link(q, first, last, len_t'(64));
     end_cycle();
     if (!seen.link) fail("directed link not taken");
     pop_now(q);
@@ -1333,50 +1358,17 @@ module tb;
     // Pop then link of a one-packet queue
     make_packet(len_t'(300), first, last);
     pop_now(q);
-    do begin
-      begin_cycle();
-      qlink.valid  = 1'b1;
-      qlink.queue  = queue_t'(q);
-      qlink.first  = first;
-      qlink.last   = last;
-      qlink.length = len_t'(300);
-      end_cycle();
-    end while (!seen.link);
+    link_now(q, first, last, len_t'(300));
     step(4);
 
     // Link and pop asserted together on a one-packet queue
     make_packet(len_t'(129), first, last);
     begin_cycle();
-    qlink.valid = 1'b1;
-    qlink.queue = queue_t'(q);
-    qlink.first = first;
-    qlink.last = last;
-    qlink.length = len_t'(129);
-    pop.valid = 1'b1;
-    pop.queue = queue_t'(q);
+    drive_link(q, first, last, len_t'(129));
+    drive_pop(q);
     end_cycle();
     while (!(seen.link || seen.pop)) step();
-    begin
-      bit link_left = !seen.link;
-      bit pop_left = !seen.pop;
-      while (link_left || pop_left) begin
-        begin_cycle();
-        if (link_left) begin
-          qlink.valid  = 1'b1;
-          qlink.queue  = queue_t'(q);
-          qlink.first  = first;
-          qlink.last   = last;
-          qlink.length = len_t'(129);
-        end
-        if (pop_left) begin
-          pop.valid = 1'b1;
-          pop.queue = queue_t'(q);
-        end
-        end_cycle();
-        if (seen.link) link_left = 0;
-        if (seen.pop) pop_left = 0;
-      end
-    end
+    retry_untaken(q, first, last, len_t'(129), '0, !seen.link, !seen.pop, 0);
     step(4);
     drain_dequeue();
     empty_queues();
@@ -1391,37 +1383,13 @@ module tb;
     step(2);
     victim = qstate.tail[q];
     begin_cycle();
-    pop.valid = 1'b1;
-    pop.queue = queue_t'(q);
-    unlink.valid = 1'b1;
-    unlink.queue = queue_t'(q);
-    unlink.victim = victim;
+    drive_pop(q);
+    drive_unlink(q, victim);
     end_cycle();
-    begin
-      bit pop_left = !seen.pop;
-      bit unlink_left = !seen.unlink;
-      while (pop_left || unlink_left) begin
-        begin_cycle();
-        if (pop_left) begin
-          pop.valid = 1'b1;
-          pop.queue = queue_t'(q);
-        end
-        if (unlink_left) begin
-          unlink.valid  = 1'b1;
-          unlink.queue  = queue_t'(q);
-          unlink.victim = victim;
-        end
-        end_cycle();
-        if (seen.pop) pop_left = 0;
-        if (seen.unlink) unlink_left = 0;
-      end
-    end
+    retry_untaken(q, '0, '0, '0, victim, 0, !seen.pop, !seen.unlink);
     step(4);
     drain_dequeue();
-    agents_on = 1;
-    set_rates(0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 0, 0);
-    quiesce("pop and unlink together");
-    agents_on = 0;
+    quiesce_reads("pop and unlink together");
 
     // Pop one cycle ahead of the unlink of the same tail
     add_packet(q, len_t'(500));
@@ -1449,10 +1417,7 @@ module tb;
       link_now(q, first, last, len_t'(64));
     end
     step(4);
-    agents_on = 1;
-    set_rates(0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 0, 0);
-    quiesce("unlink runs");
-    agents_on = 0;
+    quiesce_reads("unlink runs");
     empty_queues();
   endtask
 
@@ -1468,10 +1433,7 @@ module tb;
     link_now(q, first[0], last[0], len_t'(64));
     unlink_now(q, first[0]);
     step(4);
-    agents_on = 1;
-    set_rates(0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 0, 0);
-    quiesce("unlink after link");
-    agents_on = 0;
+    quiesce_reads("unlink after link");
 
     // Three links into two queues back to back, then pop and unlink at once
     link_now(q, first[1], last[1], len_t'(128));
@@ -1496,13 +1458,7 @@ module tb;
         step(gap);
         if (kind == 0) pop_now(q);
         else unlink_now(q, new_first);
-        step(4);
-        drain_dequeue();
-        agents_on = 1;
-        set_rates(0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 0, 0);
-        quiesce("link then read");
-        agents_on = 0;
-        empty_queues();
+        settle_directed("link then read");
       end
     end
   endtask
@@ -1512,8 +1468,7 @@ module tb;
   // One request in one cycle, which must be taken or left as the caller says
   task automatic pop_once(int q, bit expect_taken, string what);
     begin_cycle();
-    pop.valid = 1'b1;
-    pop.queue = queue_t'(q);
+    drive_pop(q);
     end_cycle();
     if (seen.pop != expect_taken)
       fail($sformatf("%s: pop of queue %0d taken %0b, expected %0b", what, q, seen.pop, expect_taken
@@ -1522,9 +1477,7 @@ module tb;
 
   task automatic unlink_once(int q, cell_t victim, string what);
     begin_cycle();
-    unlink.valid  = 1'b1;
-    unlink.queue  = queue_t'(q);
-    unlink.victim = victim;
+    drive_unlink(q, victim);
     end_cycle();
     if (!seen.unlink) fail($sformatf("%s: unlink of queue %0d not taken at once", what, q));
   endtask
@@ -1532,10 +1485,7 @@ module tb;
   task automatic settle_directed(string label);
     step(4);
     drain_dequeue();
-    agents_on = 1;
-    set_rates(0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 0, 0);
-    quiesce(label);
-    agents_on = 0;
+    quiesce_reads(label);
     empty_queues();
   endtask
 
@@ -1560,11 +1510,7 @@ module tb;
     unlink_once(q, qstate.tail[q], "unconfirmed");
     directed_confirm = 1;
     begin_cycle();
-    qlink.valid  = 1'b1;
-    qlink.queue  = queue_t'(q);
-    qlink.first  = first;
-    qlink.last   = last;
-    qlink.length = len_t'(300);
+    drive_link(q, first, last, len_t'(300));
     end_cycle();
     if (!seen.link) fail("link behind an unconfirmed unlink held back");
     step(4);
@@ -1622,39 +1568,12 @@ module tb;
     make_packet(len_t'(128), first, last);
     step(2);
     begin_cycle();
-    qlink.valid = 1'b1;
-    qlink.queue = queue_t'(r);
-    qlink.first = first;
-    qlink.last = last;
-    qlink.length = len_t'(128);
-    pop.valid = 1'b1;
-    pop.queue = queue_t'(r);
-    unlink.valid = 1'b1;
-    unlink.queue = queue_t'(q);
-    unlink.victim = qstate.tail[q];
+    drive_link(r, first, last, len_t'(128));
+    drive_pop(r);
+    drive_unlink(q, qstate.tail[q]);
     end_cycle();
     if (!seen.unlink || seen.pop || seen.link) fail("unlink did not go ahead of a pop and a link");
-    begin
-      bit link_left = 1;
-      bit pop_left = 1;
-      while (link_left || pop_left) begin
-        begin_cycle();
-        if (link_left) begin
-          qlink.valid  = 1'b1;
-          qlink.queue  = queue_t'(r);
-          qlink.first  = first;
-          qlink.last   = last;
-          qlink.length = len_t'(128);
-        end
-        if (pop_left) begin
-          pop.valid = 1'b1;
-          pop.queue = queue_t'(r);
-        end
-        end_cycle();
-        if (seen.link) link_left = 0;
-        if (seen.pop) pop_left = 0;
-      end
-    end
+    retry_untaken(r, first, last, len_t'(128), '0, 1, 1, 0);
     settle_directed("unlink priority");
   endtask
 
@@ -1841,8 +1760,7 @@ module tb;
         pop_queue   = release_queues.pop_front();
       end
       if (pop_pending) begin
-        pop.valid = 1'b1;
-        pop.queue = queue_t'(pop_queue);
+        drive_pop(pop_queue);
       end
       if (victims.size() != 0) begin
         pushout_splice.valid = 1'b1;
@@ -1915,8 +1833,7 @@ module tb;
 
     // Requests in the first cycle after reset
     begin_cycle();
-    pop.valid = 1'b1;
-    pop.queue = '0;
+    drive_pop(0);
     end_cycle();
     if (!seen.pop) fail("pop not taken in the first cycle after reset");
     unlink_now(0, '0);
@@ -1962,10 +1879,7 @@ module tb;
         unlink_now(q, tail_first);
         step(6);
 
-        agents_on = 1;
-        set_rates(0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 0, 0);
-        quiesce("evict behind link");
-        agents_on = 0;
+        quiesce_reads("evict behind link");
         empty_queues();
       end
     end
