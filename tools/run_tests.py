@@ -19,6 +19,7 @@ SIMULATORS = ("poppy", "verilator")
 PASS_LINE = re.compile(r"^\s*TEST PASSED\b", re.M)
 FAIL_LINE = re.compile(r"^\s*TEST FAILED\b", re.M)
 SEED = "1"
+ERROR_LIMIT = 20
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 LINE_GOAL = 90
 BRANCH_GOAL = 90
@@ -170,7 +171,9 @@ def run_poppy(test, folder, limit, elaborate):
         problem = build_problem(code, limit, folder / "elab.log")
         if problem:
             return problem
-    command = ["poppy", "sim"] + sources + ["--seed", SEED, "--threads", "1"]
+    # A fault that fires a checker every cycle would otherwise fill the disk
+    command = ["poppy", "sim"] + sources + ["--seed", SEED, "--threads", "1",
+                                            "--stop-after-errors", str(ERROR_LIMIT)]
     if test.random_module:
         command += [f"--two-state=random:{SEED}", "--two-state-module", test.random_module]
     code, text = run(command + test.plusargs, folder, "run.log", limit)
