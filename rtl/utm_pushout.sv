@@ -26,7 +26,6 @@ module utm_pushout
   localparam int unsigned SpliceIndexWidth = $clog2(SpliceDepth);
 
   typedef logic signed [DiffWidth-1:0] diff_t;
-  typedef logic signed [CountWidth:0] excess_t;
   typedef logic [SpliceIndexWidth:0] splice_count_t;
 
   // Lowest set bit of a queue vector, by a tree of pairs so its depth grows
