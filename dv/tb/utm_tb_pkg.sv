@@ -1371,7 +1371,7 @@ package utm_tb_pkg;
       if (o.version > st.version) switch_version(st, o.version);
       if (p.tuser_class != o.klass) begin
         st.mismatch_max++;
-        if (o.admit) st.mismatch_min++;
+        st.mismatch_min++;
       end
       foreach (o.victims[i]) begin
         int id = o.victims[i];
@@ -1410,10 +1410,6 @@ package utm_tb_pkg;
         st.status[p.id] = StDropped;
         st.dropped[q]++;
         if (o.reason == DropLossless) st.lossless_drop = 1;
-        if (p.error != LenOk) begin
-          st.length_errors_max++;
-          st.length_error_max = 1;
-        end
       end
     endfunction
 
@@ -1499,7 +1495,6 @@ package utm_tb_pkg;
           st.length_errors_max++;
           st.length_error_min = 1;
           st.length_error_max = 1;
-          if (p.tuser_class != ingress_config().queue_class[p.queue]) st.mismatch_max++;
         end
         p.decided = 1;
         return;
