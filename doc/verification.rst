@@ -275,6 +275,13 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
    queue_bound                  Two queues alone in class 0 with quanta of 9,216 and 64     the wide queue waits two
                                 bytes, filled while paused, so the wide queue's bound is    decisions and never three,
                                 three decisions                                             ``reach_queue_bound``
+   lossless_classes             Classes 2 and 3 lossless below video, class 3 with its      no victim in classes 2 and 3,
+                                pushout bit as well, filled to R + H one packet at a time,  pause_tx and its edges at every
+                                a video storm, single releases, XON over XOFF               step, LOSSLESS_DROP and irq
+   class_bound                  Six DWRR classes, class 0 at a third of the longest packet  every class and queue within
+                                and the others at 64 bytes, two fills with random quanta,   its progress bound, shaped
+                                shaped audio beside class 0, the port shaper alone          audio and the port within rate
+                                                                                            and burst
    ===========================  ==========================================================  ===============================
 
 Port rates are the real rates in bytes per cycle at 450 MHz (1,820, 45,511 and

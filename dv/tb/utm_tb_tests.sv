@@ -1380,6 +1380,436 @@ package utm_test_pkg;
     if (longest < 2) fail("the wide queue never waited two decisions, so the bound is not reached");
   endtask
 
+  // These tests are class methods, because Verilator inlines package tasks into
+  // run_test, and one function that holds every test compiles far more slowly
+  class utm_rule_tests;
+    // pause_tx edges
+    longint pause_edge_cycle[NumClasses][$];
+    bit pause_edge_level[NumClasses][$];
+    int pause_edges_checked[NumClasses];
+    bit pause_expected[NumClasses];
+
+    task record_pause_edges(utm_env env);
+      logic [7:0] last = 0;
+      forever begin
+        @(posedge env.ctrl.clk);
+        if (env.ctrl.rst_n !== 1'b1) last = 0;
+        else begin
+          for (int k = 0; k < NumClasses; k++) begin
+            if (env.ctrl.pause_tx[k] !== last[k]) begin
+              pause_edge_cycle[k].push_back(cycle);
+              pause_edge_level[k].push_back(env.ctrl.pause_tx[k]);
+            end
+          end
+          last = env.ctrl.pause_tx;
+        end
+      end
+    endtask
+
+    // pause_tx after one step. A bit may change once in the step, within the
+    // cycles low to high.
+    function void check_pause_step(utm_env env, string step, longint low, longint high);
+      utm_state st = env.model.branches[0];
+      utm_config cfg = env.model.ingress_config();
+      for (int k = 0; k < NumClasses; k++) begin
+        int occupancy = st.occupancy[k];
+        bit want = pause_expected[k];
+        int edges = pause_edge_cycle[k].size() - pause_edges_checked[k];
+        if (!cfg.klass[k].lossless) want = 0;
+        else if (occupancy >= cfg.klass[k].xoff) want = 1;
+        else if (occupancy <= cfg.klass[k].xon) want = 0;
+        if (env.ctrl.pause_tx[k] !== want)
+          fail($sformatf("%s: pause_tx[%0d] is %b with occupancy %0d, XOFF %0d, XON %0d, expected %0d",
+                         step, k, env.ctrl.pause_tx[k], occupancy, cfg.klass[k].xoff, cfg.klass[k].xon,
+                         want));
+        if (edges != int'(want != pause_expected[k]))
+          fail($sformatf("%s: pause_tx[%0d] changed %0d times, expected %0d", step, k, edges,
+                         int'(want != pause_expected[k])));
+        for (int i = pause_edges_checked[k]; i < pause_edge_cycle[k].size(); i++) begin
+          if (pause_edge_cycle[k][i] < low || pause_edge_cycle[k][i] > high)
+            fail($sformatf("%s: pause_tx[%0d] went to %0d in cycle %0d, outside cycles %0d to %0d", step,
+                           k, pause_edge_level[k][i], pause_edge_cycle[k][i], low, high));
+        end
+        pause_edges_checked[k] = pause_edge_cycle[k].size();
+        pause_expected[k] = want;
+      end
+    endfunction
+
+    // One arrival, egress paused
+    task pause_step_arrival(utm_env env, int q, int length);
+      utm_packet p = env.packet(q, length);
+      settle(env, 80);
+      check_pause_step(env, $sformatf("arrival %0d of queue %0d", p.id, q), p.decide_low,
+                       p.decide_high + DecideSlack + 2);
+    endtask
+
+    // Class k is let through until one packet is presented, so only that one leaves
+    task pause_step_release(utm_env env, int k);
+      utm_packet p;
+      env.pause.value = ~(8'(1) << k);
+      while (!env.mac.presented && error_count < error_limit) env.cycles(1);
+      env.pause.value = 8'hFF;
+      p = env.mac.current;
+      if (p == null) return;
+      while (!p.done && error_count < error_limit) env.cycles(1);
+      env.cycles(40);
+      env.model.flush(cycle);
+      check_pause_step(env, $sformatf("release of %s", p.describe()), p.choose_low,
+                       p.t_out_last + ReleaseLag + 2);
+    endtask
+
+    // Lossless classes below video, one with its pushout bit set
+    task lossless_classes(utm_env env);
+      localparam int Lossless = 2;
+      localparam int Both = 3;
+      localparam int Lower = 0;
+      utm_config cfg;
+      int value;
+      int no_room;
+      env.watchdog = 1_500_000;
+      env.reset();
+      fork
+        record_pause_edges(env);
+      join_none
+      cfg = env.shadow.copy();
+      cfg.klass[Lossless].lossless = 1;
+      cfg.klass[Lossless].headroom = 64;
+      cfg.klass[Lossless].xoff = 64;
+      cfg.klass[Lossless].xon = 40;
+      cfg.klass[Both].lossless = 1;
+      cfg.klass[Both].pushout = 1;
+      cfg.klass[Both].headroom = 32;
+      cfg.klass[Both].xoff = 48;
+      cfg.klass[Both].xon = 40;
+      cfg.irq_enable = 1 << ErrorLosslessDrop;
+      env.configure(cfg);
+      pause_all(env);
+      check_pause_step(env, "commit", cycle, cycle);
+
+      // Class 0 over its reserve, video fill
+      for (int i = 0; i < 20; i++) void'(env.packet(8 * Lower + i % 8, 4 * CellBytes));
+      settle(env, 100);
+      while (free_now(env) > 0) begin
+        int length = (free_now(env) >= 8) ? 8 * CellBytes : MinLenBytes;
+        void'(env.packet(VideoQueue + env.rng.range(0, 7), length));
+        if (env.ingress.waiting.size() > 16) settle(env, 50);
+      end
+      settle(env, 100);
+      if (free_now(env) != 0) fail($sformatf("the fill left %0d cells of shared space", free_now(env)));
+      check_pause_step(env, "fill", cycle, cycle);
+
+      // Lossless pools, eight cells a step
+      for (int i = 0; i < 13; i++) pause_step_arrival(env, 8 * Lossless + i % 8, 8 * CellBytes);
+      for (int i = 0; i < 9; i++) pause_step_arrival(env, 8 * Both + i % 8, 8 * CellBytes);
+      env.check_registers(0);
+      if (env.ctrl.irq !== 1'b1) fail("irq is low after a lossless drop with LOSSLESS_DROP enabled");
+      for (int k = Lossless; k <= Both; k++) begin
+        if (env.model.branches[0].occupancy[k] != cfg.klass[k].reserve + cfg.klass[k].headroom)
+          fail($sformatf("class %0d holds %0d cells, not its reserve and headroom", k,
+                         env.model.branches[0].occupancy[k]));
+      end
+
+      // Video evicts class 0 only
+      no_room = env.model.covered("drop_reason_3");
+      for (int i = 0; i < 80; i++) void'(env.packet(VideoQueue + i % 8, MinLenBytes));
+      settle(env, 100);
+      check_pause_step(env, "video", cycle, cycle);
+      env.check_registers(0);
+      if (env.model.covered("drop_reason_3") == no_room)
+        fail("no video arrival found the buffer without room");
+      for (int q = 8 * Lossless; q < 8 * Both + 8; q++) begin
+        if (env.model.branches[0].pushed[q] != 0)
+          fail($sformatf("the model evicts from lossless queue %0d", q));
+      end
+      if (env.model.branches[0].occupancy[Lower] != cfg.klass[Lower].reserve)
+        fail($sformatf("class 0 holds %0d cells after the video, not its reserve",
+                       env.model.branches[0].occupancy[Lower]));
+
+      // Clear LOSSLESS_DROP
+      env.write(RegError, 1 << ErrorLosslessDrop);
+      env.model.clear_errors(1 << ErrorLosslessDrop);
+      env.read(RegError, value);
+      if (value & (1 << ErrorLosslessDrop)) fail("ERROR.LOSSLESS_DROP stays set after a write of one");
+      env.cycles(2);
+      if (env.ctrl.irq !== 1'b0) fail("irq stays high after LOSSLESS_DROP was cleared");
+
+      // Hysteresis down and up
+      for (int i = 0; i < 8; i++) pause_step_release(env, Lossless);
+      for (int i = 0; i < 4; i++) pause_step_arrival(env, 8 * Lossless + i, 8 * CellBytes);
+      env.check_registers(0);
+
+      // XON over XOFF
+      cfg = env.shadow.copy();
+      cfg.klass[Lossless].xoff = 56;
+      cfg.klass[Lossless].xon = 80;
+      cfg.klass[Both].xoff = 64;
+      cfg.klass[Both].xon = 64;
+      begin
+        longint t_write = cycle;
+        env.configure(cfg);
+        check_pause_step(env, "commit of XON over XOFF", t_write, cycle);
+      end
+      for (int i = 0; i < 2; i++) pause_step_release(env, Lossless);
+      pause_step_arrival(env, 8 * Lossless, 8 * CellBytes);
+      pause_step_release(env, Both);
+      pause_step_arrival(env, 8 * Both, 8 * CellBytes);
+      env.check_registers(0);
+
+      resume_all(env);
+      env.wait_drained();
+      check_delivery(env);
+      env.check_registers();
+      check_pause_step(env, "drain", env.model.epoch_start, cycle);
+    endtask
+
+    // Progress bound of a class that is not strict
+    function int class_bound(utm_config cfg, int c);
+      int others = 0;
+      for (int j = 0; j < NumClasses; j++)
+        if (j != c && !cfg.klass[j].strict) others += (cfg.klass[j].quantum + MinLenBytes - 1) / MinLenBytes;
+      return ((MaxLenBytes + cfg.klass[c].quantum - 1) / cfg.klass[c].quantum + 1) * others + 1;
+    endfunction
+
+    // Progress bound of a queue in its class
+    function int queue_bound_of(utm_config cfg, int q);
+      int others = 0;
+      for (int j = 0; j < NumQueues; j++)
+        if (j != q && cfg.queue_class[j] == cfg.queue_class[q])
+          others += (cfg.queue_quantum[j] + MinLenBytes - 1) / MinLenBytes;
+      return ((MaxLenBytes + cfg.queue_quantum[q] - 1) / cfg.queue_quantum[q] + 1) * others + 1;
+    endfunction
+
+    // Longest run of decisions passing over a backlogged member, a class (level
+    // 0) or a queue among the decisions of its class (level 1)
+    function int longest_wait(utm_packet sent[$], int level, int member, int klass,
+                                        utm_config cfg);
+      int run = 0;
+      int longest = 0;
+      foreach (sent[i]) begin
+        bit waiting = 0;
+        int id = (level == 0) ? sent[i].out_class : sent[i].queue;
+        if (cfg.klass[sent[i].out_class].strict) continue;
+        if (level == 1 && sent[i].out_class != klass) continue;
+        if (id == member) begin
+          run = 0;
+          continue;
+        end
+        foreach (sent[j]) begin
+          int other = (level == 0) ? sent[j].out_class : sent[j].queue;
+          if (other == member && sent[j].t_last + LinkMax < sent[i].choose_low &&
+              sent[j].t_present > sent[i].t_present)
+            waiting = 1;
+        end
+        run = waiting ? run + 1 : 0;
+        if (run > longest) longest = run;
+      end
+      return longest;
+    endfunction
+
+    // Every class and queue against its bound
+    function real check_bounds(utm_packet sent[$], utm_config cfg, string phase);
+      bit seen_class[NumClasses];
+      bit seen_queue[NumQueues];
+      real closest = 0.0;
+      utm_packet out[$];
+      foreach (sent[i]) if (sent[i].seen) out.push_back(sent[i]);
+      out.sort() with (item.t_present);
+      foreach (out[i]) begin
+        seen_class[out[i].out_class] = 1;
+        seen_queue[out[i].queue] = 1;
+      end
+      for (int c = 0; c < NumClasses; c++) begin
+        int bound;
+        int wait_count;
+        if (!seen_class[c] || cfg.klass[c].strict) continue;
+        bound = class_bound(cfg, c);
+        wait_count = longest_wait(out, 0, c, c, cfg);
+        note($sformatf("%s: class %0d waited at most %0d decisions, bound %0d", phase, c, wait_count, bound));
+        if (wait_count >= bound)
+          fail($sformatf("%s: class %0d waited %0d decisions, its bound is %0d", phase, c, wait_count,
+                         bound));
+        if (real'(wait_count) / real'(bound - 1) > closest) closest = real'(wait_count) / real'(bound - 1);
+      end
+      for (int q = 0; q < NumQueues; q++) begin
+        int bound;
+        int wait_count;
+        if (!seen_queue[q] || cfg.klass[cfg.queue_class[q]].strict) continue;
+        bound = queue_bound_of(cfg, q);
+        wait_count = longest_wait(out, 1, q, cfg.queue_class[q], cfg);
+        if (wait_count >= bound)
+          fail($sformatf("%s: queue %0d waited %0d decisions of class %0d, its bound is %0d", phase, q,
+                         wait_count, cfg.queue_class[q], bound));
+      end
+      return closest;
+    endfunction
+
+    // Fill while paused, then drain
+    task fill_and_drain(utm_env env, int queues[$], int lengths[$], int count,
+                                  ref utm_packet sent[$]);
+      pause_all(env);
+      for (int i = 0; i < count; i++)
+        foreach (queues[j])
+          sent.push_back(env.packet(queues[j], (lengths[j] > 0) ? lengths[j] : mixed_length(env)));
+      settle(env);
+      resume_all(env);
+      env.wait_drained();
+    endtask
+
+    // Progress bounds, shaped audio and the port shaper
+    task class_bound_test(utm_env env);
+      localparam int AudioRate = 'h8000;
+      localparam int AudioBurst = 1024;
+      localparam int PortRate = 'h20000;
+      localparam int PortBurst = 4096;
+      utm_config cfg;
+      utm_packet sent[$];
+      int queues[$];
+      int lengths[$];
+      real closest;
+      env.watchdog = 3_000_000;
+      env.reset();
+
+      // Class 0 bound of 21 decisions
+      cfg = env.shadow.copy();
+      cfg.klass[0].quantum = MaxLenBytes / 3;
+      for (int k = 1; k < 6; k++) cfg.klass[k].quantum = MinLenBytes;
+      env.configure(cfg);
+      queues = '{0, 8, 16, 24, 32, 40};
+      lengths = '{MaxLenBytes, MinLenBytes, MinLenBytes, MinLenBytes, MinLenBytes, MinLenBytes};
+      for (int round = 0; round < 2; round++) fill_and_drain(env, queues, lengths, 4 + 36 * round, sent);
+      check_delivery(env);
+      env.check_registers();
+      closest = check_bounds(sent, cfg, "tight quanta");
+      if (closest * real'(class_bound(cfg, 0) - 1) < 10.0)
+        fail("class 0 never waited two rounds of the other five classes, so the bound is not approached");
+
+      // Random quanta
+      for (int round = 0; round < 2; round++) begin
+        sent.delete();
+        cfg = env.shadow.copy();
+        queues.delete();
+        lengths.delete();
+        for (int k = 0; k < 6; k++) begin
+          cfg.klass[k].quantum = env.rng.chance(30) ? env.rng.range(MinLenBytes, 256) :
+              env.rng.range(MinLenBytes, MaxLenBytes);
+          for (int j = 0; j < 2; j++) begin
+            int q = 8 * k + env.rng.range(0, 7);
+            cfg.queue_quantum[q] = env.rng.chance(30) ? env.rng.range(1, 256) : env.rng.range(1, 16384);
+            queues.push_back(q);
+            lengths.push_back(0);
+          end
+        end
+        env.configure(cfg);
+        env.mac.ready_percent = 70;
+        fill_and_drain(env, queues, lengths, 12, sent);
+        env.mac.ready_percent = 100;
+        void'(check_bounds(sent, cfg, $sformatf("random quanta %0d", round)));
+        env.check_registers();
+      end
+
+      // Shaped audio beside class 0
+      sent.delete();
+      cfg = env.shadow.copy();
+      cfg.klass[7].shaped = 1;
+      cfg.klass[7].rate = AudioRate;
+      cfg.klass[7].burst = AudioBurst;
+      env.configure(cfg);
+      begin
+        utm_packet audio[$];
+        utm_packet lower[$];
+        longint t0;
+        longint t1;
+        real rate = real'(AudioRate) / 65536.0;
+        real per_packet = real'(MinLenBytes + cfg.overhead);
+        int worst_pairs = 0;
+        pause_all(env);
+        for (int i = 0; i < 200; i++) audio.push_back(env.packet(AudioQueue + i % 8, MinLenBytes));
+        for (int i = 0; i < 60; i++) lower.push_back(env.packet(i % 8, 512));
+        settle(env);
+        resume_all(env);
+        env.wait_drained();
+        check_delivery(env);
+        env.check_registers();
+        audio.sort() with (item.t_present);
+        lower.sort() with (item.t_present);
+
+        // Audio choices against burst and rate
+        foreach (audio[i]) begin
+          for (int j = i; j < audio.size(); j++) begin
+            real span = real'(audio[j].t_present - audio[i].choose_low + 1);
+            real bound = (real'(AudioBurst) + rate * span) / per_packet + 1.0;
+            if (real'(j - i + 1) > bound) begin
+              worst_pairs++;
+              if (worst_pairs <= 3)
+                fail($sformatf("audio packets %0d to %0d: %0d chosen in %0.0f cycles, the shaper allows %.1f",
+                               audio[i].id, audio[j].id, j - i + 1, span, bound));
+            end
+          end
+        end
+
+        // Audio at its rate, class 0 served
+        t0 = audio[0].t_present;
+        t1 = audio[audio.size()-1].t_present;
+        note($sformatf("shaped audio: %0d packets in %0d cycles, the rate allows %.1f, class 0 sent %0d",
+                       audio.size(), t1 - t0, (real'(AudioBurst) + rate * real'(t1 - t0)) / per_packet + 1.0,
+                       count_between(lower, t0, t1)));
+        if (real'(audio.size()) < rate * real'(t1 - t0) / per_packet - 2.0)
+          fail("shaped audio left slower than its rate");
+        if (count_between(lower, t0, t1) < 10) fail("class 0 was starved by shaped audio");
+      end
+
+      // Port shaper alone, MAC unpaced
+      cfg = env.shadow.copy();
+      cfg.klass[7].shaped = 0;
+      cfg.port_shaped = 1;
+      cfg.port_rate = PortRate;
+      cfg.port_burst = PortBurst;
+      env.configure(cfg);
+      begin
+        utm_packet lower[$];
+        longint t_resume;
+        longint t1;
+        longint bytes = 0;
+        real rate = real'(PortRate) / 65536.0;
+        real allowed;
+        real least;
+        pause_all(env);
+        for (int i = 0; i < 80; i++)
+          lower.push_back(env.packet(8 * (i % 4) + i % 3, env.rng.range(MinLenBytes, 1518)));
+        settle(env);
+        t_resume = cycle;
+        resume_all(env);
+        env.wait_drained(2000);
+        check_delivery(env);
+        lower.sort() with (item.t_present);
+        while (lower.size() > 0 && !lower[0].seen) void'(lower.pop_front());
+        t1 = lower[lower.size()-1].t_present;
+        foreach (lower[i]) bytes += lower[i].length + cfg.overhead;
+
+        // No choice comes before the resume, and each comes within 16 cycles of its
+        // bucket reaching zero
+        allowed = real'(PortBurst) + rate * real'(t1 - t_resume) +
+            real'(lower[lower.size()-1].length + cfg.overhead);
+        least = rate * real'(t1 - lower[0].t_present - 16 * lower.size());
+        note($sformatf("port shaper: %0d bytes with overhead chosen in %0d cycles, rate and burst allow %.0f",
+                       bytes, t1 - t_resume, allowed));
+        if (real'(bytes) > allowed)
+          fail($sformatf("the port shaper let %0d bytes through, over %.0f", bytes, allowed));
+        if (real'(bytes) < least)
+          fail($sformatf("the port shaper let only %0d bytes through, under %.0f at its rate", bytes, least));
+        cfg.port_shaped = 0;
+        env.configure(cfg);
+        env.check_registers();
+      end
+    endtask
+
+    function int count_between(utm_packet list[$], longint t0, longint t1);
+      int count = 0;
+      foreach (list[i]) if (list[i].seen && list[i].t_present >= t0 && list[i].t_present <= t1) count++;
+      return count;
+    endfunction
+  endclass
+
   string names[$] = '{
       "smoke",
       "random_backpressure",
@@ -1416,7 +1846,9 @@ package utm_test_pkg;
       "audio_behind_jumbo_100m",
       "map_walk_offsets",
       "map_commit_in_run",
-      "queue_bound"
+      "queue_bound",
+      "lossless_classes",
+      "class_bound"
   };
 
   function automatic bit known_test(string name);
@@ -1435,6 +1867,7 @@ package utm_test_pkg;
   endfunction
 
   task automatic run_test(utm_env env, string name);
+    utm_rule_tests rules = new();
     case (name)
       "smoke": smoke(env);
       "random_backpressure": random_backpressure(env);
@@ -1472,6 +1905,8 @@ package utm_test_pkg;
       "map_walk_offsets": map_walk_offsets(env);
       "map_commit_in_run": map_commit_in_run(env);
       "queue_bound": queue_bound(env);
+      "lossless_classes": rules.lossless_classes(env);
+      "class_bound": rules.class_bound_test(env);
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
