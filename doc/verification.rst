@@ -282,6 +282,13 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
                                 and the others at 64 bytes, two fills with random quanta,   its progress bound, shaped
                                 shaped audio beside class 0, the port shaper alone          audio and the port within rate
                                                                                             and burst
+   port_timing                  Single packets and bursts with the egress paused and ENQ    link within 24 cycles, first
+                                read 25 cycles after the last beat, pause_rx lowered over   beat within 16 cycles of
+                                a linked packet, an idle block, a backlogged egress at      eligibility or request
+                                LOOKAHEAD 0, 4 and 16
+   commit_status                COMMIT of an alpha and a quantum while a jumbo stalls       STATUS bits, class 0 threshold
+                                mid-packet, shadow read-back, a second COMMIT with another  under the second alpha
+                                alpha
    ===========================  ==========================================================  ===============================
 
 Port rates are the real rates in bytes per cycle at 450 MHz (1,820, 45,511 and

@@ -1808,6 +1808,281 @@ package utm_test_pkg;
       foreach (list[i]) if (list[i].seen && list[i].t_present >= t0 && list[i].t_present <= t1) count++;
       return count;
     endfunction
+
+    // Timing relations
+    localparam int LinkBound = 24;
+    localparam int ChoiceBound = 16;
+
+    // ENQ_LO read with its access phase in a given cycle. The host drives the
+    // setup phase right after an edge, so the access phase is two cycles later.
+    task read_enqueue_at(utm_env env, int q, longint access, output longint value,
+                                   output longint phase);
+      int data;
+      bit error;
+      env.counter_lock.get();
+      env.apb.lock.get();
+      while (cycle < access - 2) @(posedge env.ctrl.clk);
+      env.apb.access(0, RegCounterBase + RegCounterStride * q, 0, 4'h0, data, error, 0);
+      env.apb.lock.put();
+      env.counter_lock.put();
+      if (error) fail($sformatf("ENQ_LO of queue %0d ends with PSLVERR", q));
+      value = longint'(unsigned'(data));
+      phase = env.apb.access_phase;
+    endtask
+
+    // Link within 24 cycles of the last beat, and an earlier read to measure it
+    task check_link_time(utm_env env, utm_packet p, longint base, int early,
+                                   ref int latest_missing, ref int earliest_counted);
+      longint value;
+      longint phase;
+      while (!p.finished && error_count < error_limit) env.cycles(1);
+      if (early > 0) begin
+        read_enqueue_at(env, p.queue, p.t_last + early, value, phase);
+        if (value == base + 1 && early < earliest_counted) earliest_counted = early;
+        if (value == base && early > latest_missing) latest_missing = early;
+      end
+      read_enqueue_at(env, p.queue, p.t_last + LinkBound + 1, value, phase);
+      if (phase != p.t_last + LinkBound + 1)
+        fail($sformatf("the read for %s has its access phase in cycle %0d, not %0d", p.describe(), phase,
+                       p.t_last + LinkBound + 1));
+      else if (value != base + 1)
+        fail($sformatf("%s is not linked %0d cycles after its last beat: ENQ of queue %0d reads %0d, not %0d",
+                       p.describe(), LinkBound, p.queue, value, base + 1));
+    endtask
+
+    // First cycle with pause_rx[k] low
+    function longint unpaused_from(utm_env env, int k, longint t);
+      while (t < cycle && env.model.pause_rx_history[k][t%HistoryDepth]) t++;
+      return t;
+    endfunction
+
+    // A packet chosen while another was linked comes within 16 cycles of the
+    // request, unless it follows the packet ahead of it without a gap
+    function int check_choice_times(utm_packet sent[$], int lookahead, ref int worst);
+      utm_packet out[$];
+      int late = 0;
+      foreach (sent[i]) if (sent[i].seen) out.push_back(sent[i]);
+      out.sort() with (item.t_present);
+      for (int i = 1; i < out.size(); i++) begin
+        utm_packet previous = out[i-1];
+        int beats = beats_of_length(previous.length);
+        longint request = (beats <= lookahead) ? previous.t_present :
+            previous.t_present + beats - lookahead - 1;
+        bit ready = 0;
+        for (int j = i; j < out.size(); j++) if (out[j].t_last + LinkBound < request) ready = 1;
+        if (!ready || out[i].t_present == previous.t_out_last + 1) continue;
+        if (out[i].t_present - request > worst) worst = int'(out[i].t_present - request);
+        if (out[i].t_present - request > ChoiceBound) begin
+          late++;
+          if (late <= 3)
+            fail($sformatf("%s is presented %0d cycles after the request in cycle %0d, with packets linked",
+                           out[i].describe(), out[i].t_present - request, request));
+        end
+      end
+      return out.size();
+    endfunction
+
+    // Link, decision and first beat timing
+    task port_timing(utm_env env);
+      int latest_missing = 0;
+      int earliest_counted = LinkBound + 1;
+      int worst_choice = 0;
+      int worst_idle = 0;
+      int checked = 0;
+      utm_packet sent[$];
+      env.watchdog = 1_500_000;
+      env.reset();
+      pause_all(env);
+
+      // Single packets
+      for (int i = 0; i < 48; i++) begin
+        int q = env.rng.range(0, NumQueues - 1);
+        int lengths[7] = '{MinLenBytes, MinLenBytes + 1, CellBytes, CellBytes + 1, 1500, MaxLenBytes,
+                           mixed_length(env)};
+        longint base;
+        utm_packet p;
+        env.model.flush(cycle);
+        base = env.model.branches[0].enqueued[q];
+        p = env.packet(q, lengths[i % 7]);
+        check_link_time(env, p, base, 2 + i % 20, latest_missing, earliest_counted);
+        settle(env, 60);
+        if (!p.admitted) fail($sformatf("the model does not admit %s", p.describe()));
+      end
+      env.check_registers(0);
+
+      // Bursts on twelve queues
+      for (int i = 0; i < 20; i++) begin
+        int queues[$];
+        utm_packet burst[$];
+        utm_packet target;
+        longint base;
+        for (int q = 0; q < NumQueues; q++) queues.push_back(q);
+        queues.shuffle();
+        env.model.flush(cycle);
+        for (int j = 0; j < 12; j++) burst.push_back(env.packet(queues[j], env.rng.range(MinLenBytes, 256)));
+        target = burst[env.rng.range(0, 11)];
+        base = env.model.branches[0].enqueued[target.queue];
+        check_link_time(env, target, base, 0, latest_missing, earliest_counted);
+        settle(env, 60);
+        if (i % 5 == 4) begin
+          resume_all(env);
+          env.wait_drained();
+          env.check_registers();
+          pause_all(env);
+        end
+      end
+      note($sformatf("links: a read %0d cycles after the last beat missed one, one %0d cycles after counted it",
+                     latest_missing, earliest_counted));
+
+      // Class unpaused over a linked packet
+      for (int i = 0; i < 40; i++) begin
+        int k = env.rng.range(0, NumClasses - 1);
+        int q = queue_of_class(env, k);
+        utm_packet p = env.packet(q, mixed_length(env));
+        longint from;
+        settle(env, 60);
+        from = cycle;
+        env.pause.value = ~(8'(1) << k);
+        while (!p.seen && error_count < error_limit) env.cycles(1);
+        from = unpaused_from(env, k, from);
+        if (p.t_present - from > worst_idle) worst_idle = int'(p.t_present - from);
+        if (p.t_present - from > ChoiceBound)
+          fail($sformatf("%s is presented %0d cycles after pause_rx[%0d] fell", p.describe(),
+                         p.t_present - from, k));
+        while (!p.done && error_count < error_limit) env.cycles(1);
+        pause_all(env);
+      end
+
+      // Idle block
+      resume_all(env);
+      for (int i = 0; i < 24; i++) begin
+        utm_packet p = env.packet(env.rng.range(0, NumQueues - 1), mixed_length(env));
+        while (!p.seen && error_count < error_limit) env.cycles(1);
+        if (p.t_present - p.t_last > LinkBound + ChoiceBound)
+          fail($sformatf("%s is presented %0d cycles after its last beat in an idle block", p.describe(),
+                         p.t_present - p.t_last));
+        env.wait_drained(60);
+      end
+      env.check_registers();
+      note($sformatf("first beat at most %0d cycles after pause_rx fell", worst_idle));
+
+      // Backlogged egress at full speed
+      for (int lookahead = 0; lookahead <= 16; lookahead += (lookahead == 0) ? 4 : 12) begin
+        utm_config cfg = env.shadow.copy();
+        cfg.lookahead = lookahead;
+        env.configure(cfg);
+        sent.delete();
+        pause_all(env);
+        for (int j = 0; j < 150; j++)
+          sent.push_back(env.packet(env.rng.range(0, 47), env.rng.range(MinLenBytes, 700)));
+        settle(env);
+        resume_all(env);
+        env.wait_drained();
+        checked += check_choice_times(sent, cfg.lookahead, worst_choice);
+        env.check_registers();
+      end
+      note($sformatf("%0d backlogged packets, those after a gap presented at most %0d cycles after the request",
+                     checked, worst_choice));
+    endtask
+
+    localparam int StatusPending = 1;
+    localparam int StatusIngressPending = 2;
+    localparam int StatusEgressPending = 4;
+
+    // STATUS while the ingress side waits for a packet being written. That side
+    // takes the shadow of the cycle it applies, so the merged second alpha wins.
+    task commit_status(utm_env env);
+      localparam int Watch = 300;
+      utm_config cfg;
+      utm_packet held;
+      utm_packet probe[$];
+      int status;
+      int value;
+      int threshold_drops;
+      longint t_write;
+      longint egress_done = -1;
+      env.watchdog = 1_000_000;
+      env.reset();
+      pause_all(env);
+
+      // Jumbo stalled mid-packet
+      held = env.packet(9, MaxLenBytes);
+      while (!held.started && error_count < error_limit) env.cycles(1);
+      env.cycles(8);
+      env.ingress.gap_percent = 100;
+      env.cycles(40);
+      if (held.finished) fail("the jumbo finished before the COMMIT");
+
+      // First COMMIT
+      cfg = env.shadow.copy();
+      cfg.klass[0].alpha = 3;
+      cfg.klass[1].quantum = 4096;
+      env.write(env.class_address(0, RegClassMode), cfg.mode_word(0));
+      env.write(env.class_address(1, RegClassQuantum), cfg.klass[1].quantum);
+      env.shadow = cfg.copy();
+      env.write(RegCommit, 1);
+      t_write = cycle;
+      env.model.commit_egress(cfg, t_write, Never);
+      while (cycle < t_write + Watch && error_count < error_limit) begin
+        env.read(RegStatus, status);
+        if ((status & (StatusPending | StatusIngressPending)) != (StatusPending | StatusIngressPending))
+          fail($sformatf("STATUS reads %h %0d cycles after a COMMIT whose ingress side waits for a packet",
+                         status, env.apb.access_phase - t_write));
+        if (!(status & StatusEgressPending) && egress_done < 0) egress_done = env.apb.access_phase;
+        if ((status & StatusEgressPending) && egress_done >= 0)
+          fail($sformatf("STATUS.EGRESS_PENDING is set again in cycle %0d", env.apb.access_phase));
+      end
+      if (egress_done < 0)
+        fail($sformatf("STATUS.EGRESS_PENDING stays set for %0d cycles with the egress idle", Watch));
+      else begin
+        note($sformatf("EGRESS_PENDING read low %0d cycles after the COMMIT", egress_done - t_write));
+        env.model.egress_until = egress_done;
+      end
+
+      // Shadow read-back
+      env.read(env.class_address(0, RegClassMode), value);
+      if (value != cfg.mode_word(0))
+        fail($sformatf("class 0 MODE reads %h while pending, shadow %h", value, cfg.mode_word(0)));
+      env.read(env.class_address(1, RegClassQuantum), value);
+      if (value != cfg.klass[1].quantum) fail($sformatf("class 1 QUANTUM reads %0d while pending", value));
+
+      // Second COMMIT, merged
+      cfg.klass[0].alpha = 2;
+      env.write(env.class_address(0, RegClassMode), cfg.mode_word(0));
+      env.shadow = cfg.copy();
+      env.write(RegCommit, 1);
+      env.model.commit_ingress(cfg, t_write, Never);
+      env.read(RegStatus, status);
+      if ((status & (StatusPending | StatusIngressPending)) != (StatusPending | StatusIngressPending))
+        fail($sformatf("STATUS reads %h after the second COMMIT", status));
+
+      // Jumbo resumes
+      env.ingress.gap_percent = 0;
+      for (int i = 0; i < 2000; i++) begin
+        env.read(RegStatus, status);
+        if (status == 0) break;
+        if ((status & StatusPending) == 0)
+          fail($sformatf("STATUS reads %h, a side pending without PENDING", status));
+      end
+      if (status != 0) fail($sformatf("STATUS stays %h after the jumbo finished", status));
+      env.model.commit_done(cycle);
+      if (!held.finished) fail("STATUS cleared before the jumbo finished");
+      env.cycles(8);
+
+      // Class 0 threshold, 11 packets under alpha 2 and 17 under alpha 3
+      threshold_drops = env.model.covered("drop_reason_4");
+      for (int i = 0; i < 30; i++) probe.push_back(env.packet(i % 8, 8 * CellBytes));
+      settle(env);
+      env.check_registers(0);
+      if (env.model.covered("drop_reason_4") == threshold_drops)
+        fail("class 0 never reached its dynamic threshold, so alpha is not shown");
+      foreach (probe[i])
+        if (probe[i].outcomes != 1) fail($sformatf("%s has several outcomes", probe[i].describe()));
+      resume_all(env);
+      env.wait_drained();
+      check_delivery(env);
+      env.check_registers();
+    endtask
   endclass
 
   string names[$] = '{
@@ -1848,7 +2123,9 @@ package utm_test_pkg;
       "map_commit_in_run",
       "queue_bound",
       "lossless_classes",
-      "class_bound"
+      "class_bound",
+      "port_timing",
+      "commit_status"
   };
 
   function automatic bit known_test(string name);
@@ -1907,6 +2184,8 @@ package utm_test_pkg;
       "queue_bound": queue_bound(env);
       "lossless_classes": rules.lossless_classes(env);
       "class_bound": rules.class_bound_test(env);
+      "port_timing": rules.port_timing(env);
+      "commit_status": rules.commit_status(env);
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
