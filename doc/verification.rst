@@ -289,6 +289,13 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
    commit_status                COMMIT of an alpha and a quantum while a jumbo stalls       STATUS bits, class 0 threshold
                                 mid-packet, shadow read-back, a second COMMIT with another  under the second alpha
                                 alpha
+   register_map                 Reserved bits and byte strobes of every writable register,  PSLVERR with no effect, reset
+                                unmapped, misaligned and read-only addresses, each          values, irq and pause_tx low in
+                                IRQ_ENABLE and ERROR bit, PAUSE in traffic, reset with      reset
+                                every field changed
+   admission_rules              Alpha codes 0 to 15 with F at 200, the example of the       threshold to the cell,
+                                Admission section, arrivals with F = -20, refused arrivals  CLASS_MISMATCH and
+                                with a TUSER mismatch or a length error                     LENGTH_ERRORS exact
    ===========================  ==========================================================  ===============================
 
 Port rates are the real rates in bytes per cycle at 450 MHz (1,820, 45,511 and

@@ -2083,6 +2083,394 @@ package utm_test_pkg;
       check_delivery(env);
       env.check_registers();
     endtask
+
+    // Writable registers and field masks
+    typedef struct {
+      int address;
+      int mask;
+    } field_t;
+
+    function void writable_registers(ref field_t list[$]);
+      int masks[7] = '{'h0F37, 'hFFF, 'hFFF, 'h0FFF_0FFF, 'hFFFF, 'h1F_FFFF, 'hF_FFFF};
+      list.delete();
+      list.push_back('{RegIrqEnable, 'h7});
+      list.push_back('{RegPortCtrl, 'h001F_FF01});
+      list.push_back('{RegPortRate, 'h1F_FFFF});
+      list.push_back('{RegPortBurst, 'hF_FFFF});
+      for (int k = 0; k < NumClasses; k++)
+        for (int i = 0; i < 7; i++) list.push_back('{RegClassBase + RegClassStride * k + 4 * i, masks[i]});
+      for (int q = 0; q < NumQueues; q++) list.push_back('{RegQueueBase + 4 * q, 'hFFFF_0007});
+    endfunction
+
+    function int config_word(utm_config cfg, int address);
+      int k = (address - RegClassBase) / RegClassStride;
+      case (address)
+        RegIrqEnable: return cfg.irq_enable;
+        RegPortCtrl: return cfg.port_ctrl_word();
+        RegPortRate: return cfg.port_rate;
+        RegPortBurst: return cfg.port_burst;
+        default: ;
+      endcase
+      if (address >= RegQueueBase) return cfg.queue_word((address - RegQueueBase) / 4);
+      case ((address - RegClassBase) % RegClassStride)
+        RegClassMode: return cfg.mode_word(k);
+        RegClassReserve: return cfg.klass[k].reserve;
+        RegClassHeadroom: return cfg.klass[k].headroom;
+        RegClassXoff: return cfg.xoff_word(k);
+        RegClassQuantum: return cfg.klass[k].quantum;
+        RegClassRate: return cfg.klass[k].rate;
+        default: return cfg.klass[k].burst;
+      endcase
+    endfunction
+
+    // Readback of every writable register
+    task check_readback(utm_env env, utm_config cfg, string when);
+      field_t list[$];
+      int value;
+      writable_registers(list);
+      foreach (list[i]) begin
+        env.read(list[i].address, value);
+        if (value != config_word(cfg, list[i].address))
+          fail($sformatf("%s: register %h reads %h, expected %h", when, list[i].address, value,
+                         config_word(cfg, list[i].address)));
+      end
+    endtask
+
+    // Unmapped and read-only words
+    function void unmapped_words(ref int list[$]);
+      list.delete();
+      for (int a = 'h034; a < RegClassBase; a += 4) list.push_back(a);
+      for (int a = RegQueueBase + 4 * NumQueues; a < RegCounterBase; a += 4) list.push_back(a);
+      for (int q = 0; q < NumQueues; q++) begin
+        list.push_back(RegCounterBase + RegCounterStride * q + 'h18);
+        list.push_back(RegCounterBase + RegCounterStride * q + 'h1C);
+      end
+      for (int a = RegCounterBase + RegCounterStride * NumQueues; a < 'h1000; a += 4) list.push_back(a);
+    endfunction
+
+    function void read_only_words(ref int list[$]);
+      list = '{RegId, RegStatus, RegPause, RegTotalOccupancy, RegLengthErrors, RegClassMismatch};
+      for (int k = 0; k < NumClasses; k++)
+        list.push_back(RegClassBase + RegClassStride * k + RegClassOccupancy);
+      for (int q = 0; q < NumQueues; q++)
+        for (int i = 0; i < 6; i++) list.push_back(RegCounterBase + RegCounterStride * q + 4 * i);
+    endfunction
+
+    // irq two cycles after a write
+    task check_irq(utm_env env, int enable, int errors, string when);
+      env.cycles(2);
+      if (env.ctrl.irq !== ((enable & errors & 7) != 0))
+        fail($sformatf("%s: irq is %b with ERROR %h and IRQ_ENABLE %h", when, env.ctrl.irq, errors, enable));
+    endtask
+
+    // Register map and reset
+    task register_map(utm_env env);
+      field_t writable[$];
+      int words[$];
+      int value;
+      int errors;
+      int marks[NumClasses+1];
+      utm_config cfg;
+      utm_config active;
+      env.watchdog = 1_500_000;
+      env.reset();
+      writable_registers(writable);
+
+      // Reserved bits and strobes
+      foreach (writable[i]) begin
+        int address = writable[i].address;
+        int mask = writable[i].mask;
+        int expect_value = 0;
+        env.write(address, -1);
+        env.read(address, value);
+        if (value != mask)
+          fail($sformatf("register %h reads %h after all ones, fields %h", address, value, mask));
+        env.write(address, 0);
+        env.read(address, value);
+        if (value != 0) fail($sformatf("register %h reads %h after zero", address, value));
+        for (int b = 0; b < 4; b++) begin
+          int pattern = int'(env.rng.next());
+          int lane = 'hFF << (8 * b);
+          env.write(address, pattern, 0, 4'(1 << b));
+          expect_value = (expect_value & ~lane) | (pattern & lane & mask);
+          env.read(address, value);
+          if (value != expect_value)
+            fail($sformatf("register %h reads %h after a write of %h to byte %0d, expected %h", address, value,
+                           pattern, b, expect_value));
+        end
+        env.write(address, config_word(env.shadow, address));
+      end
+      check_readback(env, env.shadow, "after the strobe sweep");
+
+      // State a stray access would change
+      cfg = env.shadow.copy();
+      cfg.klass[7].reserve = 32;
+      cfg.klass[7].headroom = 0;
+      cfg.klass[7].xoff = 16;
+      cfg.klass[7].xon = 8;
+      env.configure(cfg);
+      cfg = env.shadow.copy();
+      cfg.klass[0].reserve = 2000;
+      env.configure(cfg, 1);
+      env.shadow.klass[0].reserve = 32;
+      env.write(env.class_address(0, RegClassReserve), 32);
+      pause_all(env);
+      for (int i = 0; i < 5; i++) void'(env.packet(AudioQueue + i, 8 * CellBytes));
+      for (int i = 0; i < 60; i++) void'(env.packet(env.rng.range(0, 47), mixed_length(env)));
+      void'(env.packet(3, MinLenBytes - 1, LenShort));
+      settle(env);
+      env.pause.value = 8'h80;
+      env.wait_blocked();
+      env.model.flush(cycle);
+      env.check_registers(0);
+      if (env.ctrl.pause_tx[7] !== 1'b1) fail("pause_tx[7] is low with audio over its XOFF");
+      for (int k = 0; k <= NumClasses; k++) begin
+        env.read((k == NumClasses) ? RegTotalOccupancy : env.class_address(k, RegClassOccupancy), value);
+        marks[k] = value;
+      end
+      env.read(RegError, errors);
+      if (errors != 7)
+        fail($sformatf("ERROR reads %h before the sweep, the test needs all three bits", errors));
+      active = env.shadow.copy();
+      env.shadow.klass[0].alpha = 0;
+      env.write(env.class_address(0, RegClassMode), env.shadow.mode_word(0));
+
+      // PSLVERR sweep
+      unmapped_words(words);
+      foreach (words[i]) begin
+        env.read(words[i], value, 1);
+        env.write(words[i], -1, 1);
+      end
+      read_only_words(words);
+      foreach (words[i]) env.write(words[i], -1, 1);
+      foreach (writable[i]) words.push_back(writable[i].address);
+      words.push_back(RegCommit);
+      words.push_back(RegError);
+      words.push_back(RegHwmClear);
+      foreach (words[i]) begin
+        for (int offset = 1; offset < 4; offset++) begin
+          env.read(words[i] + offset, value, 1);
+          env.write(words[i] + offset, -1, 1);
+        end
+      end
+      env.read(RegStatus, value);
+      if (value != 0) fail($sformatf("STATUS reads %h after the PSLVERR sweep", value));
+      env.read(RegError, value);
+      if (value != errors) fail($sformatf("ERROR reads %h after the PSLVERR sweep, was %h", value, errors));
+      check_readback(env, env.shadow, "after the PSLVERR sweep");
+      for (int k = 0; k <= NumClasses; k++) begin
+        env.read((k == NumClasses) ? RegTotalOccupancy : env.class_address(k, RegClassOccupancy), value);
+        if (value != marks[k])
+          fail($sformatf("occupancy register of %s reads %h after the PSLVERR sweep, was %h",
+                         (k == NumClasses) ? "the total" : $sformatf("class %0d", k), value, marks[k]));
+      end
+      env.check_registers(0);
+
+      // Class 0 still on the active alpha
+      for (int i = 0; i < 30; i++) void'(env.packet(i % 8, 8 * CellBytes));
+      settle(env);
+      env.check_registers(0);
+      env.shadow.klass[0].alpha = active.klass[0].alpha;
+      env.write(env.class_address(0, RegClassMode), env.shadow.mode_word(0));
+
+      // IRQ_ENABLE and W1C per bit
+      for (int enable = 0; enable < 8; enable++) begin
+        env.write(RegIrqEnable, enable);
+        check_irq(env, enable, errors, $sformatf("IRQ_ENABLE %0d", enable));
+      end
+      env.shadow.irq_enable = 7;
+      env.write(RegError, 0);
+      env.read(RegError, value);
+      if (value != errors) fail($sformatf("a write of zero to ERROR leaves %h", value));
+      for (int b = 0; b < 3; b++) begin
+        env.write(RegError, 1 << b);
+        env.model.clear_errors(1 << b);
+        errors &= ~(1 << b);
+        env.read(RegError, value);
+        if (value != errors)
+          fail($sformatf("ERROR reads %h after clearing bit %0d, expected %h", value, b, errors));
+        check_irq(env, 7, errors, $sformatf("ERROR bit %0d cleared", b));
+      end
+
+      // PAUSE in traffic
+      env.pause.random_classes = 8'h7F;
+      env.pause.toggle_percent = 20;
+      for (int i = 0; i < 200; i++) begin
+        bit found = 0;
+        env.read(RegPause, value);
+        for (longint t = env.apb.access_phase - 1; t <= env.apb.access_end; t++) begin
+          logic [7:0] rx;
+          for (int k = 0; k < NumClasses; k++) rx[k] = env.model.pause_rx_history[k][t%HistoryDepth];
+          if (value[15:8] == rx) found = 1;
+        end
+        if (!found || value[7:0] != 8'h80 || value[31:16] != 0)
+          fail($sformatf("PAUSE reads %h in cycles %0d to %0d", value, env.apb.access_phase,
+                         env.apb.access_end));
+      end
+      env.pause.random_classes = 0;
+      env.pause.value = 8'hFF;
+
+      // Reset with every field changed
+      cfg = env.shadow.copy();
+      for (int k = 0; k < 7; k++) begin
+        cfg.klass[k].quantum = env.rng.range(MinLenBytes, 8000);
+        cfg.klass[k].rate = env.rng.range(1, 'h1F_FFFF);
+        cfg.klass[k].burst = env.rng.range(0, 'hF_FFFF);
+        cfg.klass[k].alpha = env.rng.range(0, 15);
+        cfg.klass[k].shaped = env.rng.chance(50);
+      end
+      for (int q = 0; q < NumQueues; q++) begin
+        cfg.queue_quantum[q] = env.rng.range(1, 'hFFFF);
+        if (q < 56) cfg.queue_class[q] = env.rng.range(0, 6);
+      end
+      cfg.port_rate = env.rng.range(1, 'h1F_FFFF);
+      cfg.port_burst = env.rng.range(0, 'hF_FFFF);
+      cfg.lookahead = env.rng.range(0, 31);
+      cfg.overhead = env.rng.range(0, 255);
+      env.configure(cfg);
+      void'(env.packet(5, MaxLenBytes + 1, LenLong));
+      settle(env);
+      if (env.ctrl.irq !== 1'b1 || env.ctrl.pause_tx[7] !== 1'b1)
+        fail($sformatf("irq %b and pause_tx[7] %b before the reset, the test needs both high", env.ctrl.irq,
+                       env.ctrl.pause_tx[7]));
+      env.reset();
+      resume_all(env);
+      check_readback(env, env.shadow, "after the reset");
+      env.read(RegStatus, value);
+      if (value != 0) fail($sformatf("STATUS reads %h after the reset", value));
+      env.read(RegPause, value);
+      if (value != 0) fail($sformatf("PAUSE reads %h after the reset", value));
+      env.check_registers();
+      for (int i = 0; i < 40; i++) void'(env.packet(env.rng.range(0, NumQueues - 1), mixed_length(env)));
+      env.wait_drained();
+      check_delivery(env);
+      env.check_registers();
+    endtask
+
+    // Fill one class until a drop
+    task fill_until_drop(utm_env env, int k, int length, int limit = 400);
+      bit dropped = 0;
+      for (int i = 0; i < limit && !dropped && error_count < error_limit; i += 4) begin
+        utm_packet batch[$];
+        for (int j = 0; j < 4; j++) batch.push_back(env.packet(8 * k + (i + j) % 8, length));
+        settle(env, 60);
+        foreach (batch[j]) if (!batch[j].admitted) dropped = 1;
+      end
+      if (!dropped) fail($sformatf("class %0d took %0d packets of %0d bytes without a drop", k, limit, length));
+    endtask
+
+    // Dynamic threshold, negative F and refused arrivals
+    task admission_rules(utm_env env);
+      localparam int Free = 200;
+      utm_config cfg;
+      utm_packet sent[$];
+      int value;
+      longint mismatches = 0;
+      longint length_errors = 0;
+      length_error_e kinds[3] = '{LenLastEarly, LenLastLate, LenBadKeep};
+      env.watchdog = 2_000_000;
+      env.reset();
+
+      // F starts at 200 cells
+      cfg = env.shadow.copy();
+      cfg.klass[4].reserve = NumCells - Free - cfg.reserved_total() + cfg.klass[4].reserve;
+      env.configure(cfg);
+
+      // Every alpha code
+      for (int code = 0; code < 16; code++) begin
+        int admitted[2];
+        cfg = env.shadow.copy();
+        cfg.klass[0].alpha = code;
+        cfg.klass[1].alpha = 15 - code;
+        env.configure(cfg);
+        pause_all(env);
+        for (int k = 0; k < 2; k++) begin
+          fill_until_drop(env, k, 8 * CellBytes);
+          fill_until_drop(env, k, MinLenBytes);
+          admitted[k] = env.model.branches[0].occupancy[k];
+        end
+        env.check_registers(0);
+        note($sformatf("alpha codes %0d and %0d: class 0 holds %0d cells and class 1 %0d", code, 15 - code,
+                       admitted[0], admitted[1]));
+        resume_all(env);
+        env.wait_drained();
+      end
+      env.check_registers();
+
+      // Example of the Admission section
+      cfg = env.shadow.copy();
+      cfg.klass[0].alpha = 9;
+      cfg.klass[1].alpha = 6;
+      env.configure(cfg);
+      pause_all(env);
+      for (int i = 0; i < 25; i++) void'(env.packet(i % 8, 4 * CellBytes));
+      settle(env);
+      if (env.model.branches[0].occupancy[0] != 100) fail("class 0 does not hold 100 cells for the example");
+      cfg = env.shadow.copy();
+      cfg.klass[0].alpha = 6;
+      cfg.klass[4].reserve += Free - 40 - 68;
+      env.configure(cfg);
+      env.cycles(8);
+      if (free_now(env) != 40) fail($sformatf("F is %0d for the example, not 40", free_now(env)));
+      sent.delete();
+      sent.push_back(env.packet(1, MaxLenBytes));
+      sent.push_back(env.packet(2, 1500));
+      settle(env);
+      foreach (sent[i])
+        if (sent[i].admitted) fail($sformatf("the model admits %s in the example", sent[i].describe()));
+      env.check_registers(0);
+
+      // F at -20
+      cfg = env.shadow.copy();
+      cfg.klass[4].reserve += 60;
+      env.configure(cfg);
+      env.cycles(8);
+      if (free_now(env) != -20) fail($sformatf("F is %0d, not -20", free_now(env)));
+      for (int i = 0; i < 4; i++) void'(env.packet(16 + i, MinLenBytes));
+      void'(env.packet(24, 40 * CellBytes));
+      void'(env.packet(3, MinLenBytes));
+      settle(env);
+      env.check_registers(0);
+
+      // Refused and length-dropped arrivals
+      env.write(RegError, 1 << ErrorLength);
+      env.model.clear_errors(1 << ErrorLength);
+      sent.delete();
+      for (int i = 0; i < 10; i++) sent.push_back(env.packet(i % 8, 8 * CellBytes, LenOk, 3));
+      for (int i = 0; i < 9; i++) sent.push_back(env.packet(i % 8, 8 * CellBytes, kinds[i % 3]));
+      settle(env);
+      foreach (sent[i])
+        if (sent[i].admitted) fail($sformatf("the model admits %s over the threshold", sent[i].describe()));
+      env.read(RegError, value);
+      if (value & (1 << ErrorLength))
+        fail("refused arrivals with a wrong TLAST or TKEEP set ERROR.LENGTH_ERROR");
+      for (int i = 0; i < 10; i++)
+        sent.push_back(env.packet(40 + i % 8, (i % 2) ? MinLenBytes - 1 - i : MaxLenBytes + 1 + i,
+                                  (i % 2) ? LenShort : LenLong, 7));
+      for (int i = 0; i < 6; i++) sent.push_back(env.packet(17 + i, 2 * CellBytes, LenOk, 6));
+      settle(env);
+      foreach (env.model.packets[i]) begin
+        utm_packet p = env.model.packets[i];
+        if (p.epoch != env.model.epoch || !p.decided) continue;
+        if (!p.length_valid()) length_errors++;
+        else begin
+          if (p.tuser_class != env.shadow.queue_class[p.queue]) mismatches++;
+          if (p.error != LenOk && p.admitted) length_errors++;
+        end
+      end
+      env.read(RegClassMismatch, value);
+      if (value != mismatches)
+        fail($sformatf("CLASS_MISMATCH reads %0d, expected %0d: every arrival that reaches admission", value,
+                       mismatches));
+      env.read(RegLengthErrors, value);
+      if (value != length_errors)
+        fail($sformatf("LENGTH_ERRORS reads %0d, expected %0d: no refused arrival", value, length_errors));
+      env.check_registers(0);
+      resume_all(env);
+      env.wait_drained();
+      check_delivery(env);
+      env.check_registers();
+    endtask
   endclass
 
   string names[$] = '{
@@ -2125,7 +2513,9 @@ package utm_test_pkg;
       "lossless_classes",
       "class_bound",
       "port_timing",
-      "commit_status"
+      "commit_status",
+      "register_map",
+      "admission_rules"
   };
 
   function automatic bit known_test(string name);
@@ -2186,6 +2576,8 @@ package utm_test_pkg;
       "class_bound": rules.class_bound_test(env);
       "port_timing": rules.port_timing(env);
       "commit_status": rules.commit_status(env);
+      "register_map": rules.register_map(env);
+      "admission_rules": rules.admission_rules(env);
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
