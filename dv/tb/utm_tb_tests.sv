@@ -2471,6 +2471,88 @@ package utm_test_pkg;
       check_delivery(env);
       env.check_registers();
     endtask
+
+    // Random waves with video storms
+    task mix_waves(utm_env env, int waves, int per_wave, int storm);
+      length_error_e kinds[5] = '{LenShort, LenLong, LenLastEarly, LenLastLate, LenBadKeep};
+      for (int wave = 0; wave < waves && error_count < error_limit; wave++) begin
+        for (int i = 0; i < per_wave; i++) begin
+          int q = env.rng.range(0, NumQueues - 1);
+          int k = env.shadow.queue_class[q];
+          length_error_e kind = env.rng.chance(1) ? kinds[env.rng.range(0, 4)] : LenOk;
+          int length = (kind == LenShort) ? env.rng.range(1, MinLenBytes - 1) :
+              (kind == LenLong) ? env.rng.range(MaxLenBytes + 1, 16383) : mixed_length(env);
+          if (env.rng.chance(2)) k = (k + 1) % NumClasses;
+          void'(env.packet(q, length, kind, k));
+        end
+        for (int i = 0; i < storm; i++) void'(env.packet(VideoQueue + i % 8, MinLenBytes));
+        while (env.ingress.waiting.size() > per_wave / 4 && error_count < error_limit) env.cycles(100);
+      end
+    endtask
+
+    // Every class at once, with commits and reads in traffic
+    task random_mix(utm_env env);
+      utm_config cfg;
+      int moved[$];
+      env.watchdog = 3_000_000;
+      env.reset();
+      cfg = env.shadow.copy();
+      for (int k = 0; k < 6; k++) cfg.klass[k].quantum = env.rng.range(256, 4096);
+      for (int q = 0; q < NumQueues; q++)
+        if (env.rng.chance(25)) cfg.queue_quantum[q] = env.rng.range(MinLenBytes, MaxLenBytes);
+      cfg.klass[2].shaped = 1;
+      cfg.klass[2].rate = env.rng.range('h8000, 'h40000);
+      cfg.klass[2].burst = env.rng.range(MaxLenBytes, 16384);
+      cfg.klass[6].shaped = 1;
+      cfg.klass[6].rate = env.rng.range('h10000, 'h80000);
+      cfg.klass[6].burst = env.rng.range(2048, MaxLenBytes);
+      env.configure(cfg);
+      env.ingress.gap_percent = 10;
+      env.ingress.xoff_delay = 900;
+      env.mac.ready_percent = 70;
+      env.pause.random_classes = 8'h80;
+      env.pause.toggle_percent = 1;
+      fork
+        mix_waves(env, 6, 200, 40);
+        env.sweep_registers(Never, 1500);
+        random_reads(env, cycle + 150_000);
+        begin
+          env.cycles(env.read_rng.range(10_000, 40_000));
+          env.clear_marks();
+        end
+      join_none
+
+      // Map COMMIT, then pool COMMIT
+      env.cycles(env.rng.range(15_000, 25_000));
+      cfg = env.shadow.copy();
+      for (int i = 0; i < 6; i++) begin
+        int q = env.rng.range(0, 39);
+        cfg.queue_class[q] = (cfg.queue_class[q] + env.rng.range(1, 4)) % 5;
+        moved.push_back(q);
+      end
+      env.configure(cfg);
+      note($sformatf("map COMMIT in cycle %0d moved queues %p", cycle, moved));
+      env.cycles(env.rng.range(15_000, 25_000));
+      cfg = env.shadow.copy();
+      for (int k = 0; k < 5; k++) begin
+        cfg.klass[k].reserve = env.rng.range(0, 96);
+        cfg.klass[k].alpha = env.rng.range(3, 9);
+      end
+      cfg.klass[5].reserve = env.rng.range(0, 64);
+      cfg.klass[7].headroom = env.rng.range(256, 320);
+      env.configure(cfg);
+      note($sformatf("pool COMMIT in cycle %0d", cycle));
+
+      while (!env.ingress.idle() && error_count < error_limit) env.cycles(1000);
+      env.pause.random_classes = 0;
+      env.pause.value = 0;
+      env.wait_drained(300);
+      env.stop_sweep();
+      wait fork;
+      check_delivery(env);
+      env.check_registers();
+      env.require_cover("pushout");
+    endtask
   endclass
 
   string names[$] = '{
@@ -2515,7 +2597,8 @@ package utm_test_pkg;
       "port_timing",
       "commit_status",
       "register_map",
-      "admission_rules"
+      "admission_rules",
+      "random_mix"
   };
 
   function automatic bit known_test(string name);
@@ -2578,6 +2661,7 @@ package utm_test_pkg;
       "commit_status": rules.commit_status(env);
       "register_map": rules.register_map(env);
       "admission_rules": rules.admission_rules(env);
+      "random_mix": rules.random_mix(env);
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
