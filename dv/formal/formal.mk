@@ -13,19 +13,38 @@ FORMAL_TARGETS := $(addprefix formal-,$(subst /,-,$(FORMAL_TASKS)))
 .PHONY: formal $(FORMAL_TARGETS)
 
 # Every task runs side by side. A task that fails, times out or is left
-# undecided fails the target, after the table of all results.
+# undecided fails the target, after the table of all results, unless
+# dv/formal/known_issues.list names it with its reason.
+FORMAL_KNOWN := dv/formal/known_issues.list
+
 formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@rm -f $(FORMAL_BUILD)/*.result
 	@start=$$(date +%s); \
 	  $(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_TARGETS); \
-	  result=$$?; \
+	  failed=0; \
 	  printf '%-28s %-34s %-10s %6s\n' task result bound seconds; \
 	  for task in $(subst /,_,$(FORMAL_TASKS)); do \
-	    cat $(FORMAL_BUILD)/$$task.result 2> /dev/null || printf '%-28s %s\n' $$task "NOT RUN"; \
+	    line=$$(cat $(FORMAL_BUILD)/$$task.result 2> /dev/null) || line=$$(printf '%-28s %s' $$task "NOT RUN"); \
+	    echo "$$line"; \
+	    reason=$$(sed -n "s/^$$task  *//p" $(FORMAL_KNOWN)); \
+	    if echo "$$line" | grep -Eq "^$$task +(PASS|FAIL\(expected, step [0-9]+\)) " && \
+	       ! echo "$$line" | grep -q '(rc '; then \
+	      [ -z "$$reason" ] || echo "  passes, so its line in $(FORMAL_KNOWN) can go"; \
+	    elif [ -n "$$reason" ]; then \
+	      echo "  known issue: $$reason"; \
+	    else \
+	      failed=1; \
+	    fi; \
+	  done; \
+	  for task in $$(sed -n 's/^\([a-z][a-z0-9_]*\) .*/\1/p' $(FORMAL_KNOWN)); do \
+	    case " $(subst /,_,$(FORMAL_TASKS)) " in \
+	      *" $$task "*) ;; \
+	      *) echo "$(FORMAL_KNOWN) names no task $$task"; failed=1 ;; \
+	    esac; \
 	  done; \
 	  echo "formal: $$(( $$(date +%s) - start )) seconds"; \
-	  exit $$result
+	  exit $$failed
 
 $(FORMAL_TARGETS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
