@@ -19,7 +19,11 @@ timeout 840
 
 [engines]
 queue: smtbmc bitwuzla
-~queue: abc bmc3
+reach_queue: abc bmc3
+# The bound task runs bmc3 on CaDiCaL, which takes its deepest steps in about
+# half the time of the default solver.
+bound: abc bmc3 -c
+reach: abc bmc3
 
 [script]
 # The unit tasks run the scheduler against a free queue manager and prove the
