@@ -528,7 +528,7 @@ depth, which shows that the depth reaches those events.
    order_queues          Counts, heads, tails and cells of every   BMC          16     timed out         849      lists in RAM
                          queue, pops at the head, evictions at
                          the tail
-   order_count           Packet count of every queue               PDR          none   timed out         850
+   order_count           Packet count of every queue               PDR          none   timed out         842
    order_egress          Packets leave whole, in handoff order,    BMC          24     timed out         851      lists in RAM
                          with their TKEEP
    order_egress_user     Queue and class on the first beat         BMC          28     pass              646      lists in RAM
@@ -557,7 +557,7 @@ depth, which shows that the depth reaches those events.
                          bytes (N = 65)
    progress_reach_queue  A queue waits its whole bound             reach        24     reached at step   229
                                                                                        15
-   progress_bound        Queue bound, class 0 within 3 decisions,  BMC          32     timed out         604      not tried
+   progress_bound        Queue bound, class 0 within 3 decisions,  BMC          32     pass              498      not tried
                          audio within 1, all with the real queue
                          manager
    progress_reach        Waits of class 0 and of audio             reach        30     reached at step   121
@@ -575,17 +575,42 @@ later versions of them, and ``progress_bound`` still had a limit of 600
 seconds. Runs of single tasks with longer limits gave more: ``fit_start``
 passes to 21 steps (41 minutes under the same load), while ``fit_unfit``
 reached 19 and ``fit_counts`` 15 of their 26 steps in an hour, with no failure.
-``order_count`` passed in 184 seconds in a run on an earlier state of the
-design.
+The rows of ``order_count`` and ``progress_bound`` come from a later run of
+their two targets side by side (``make -j2 formal-order-count
+formal-progress-bound``), with a load average of 4 to 15 on the eight cores.
+``progress_bound`` runs bmc3 on CaDiCaL (``abc bmc3 -c``) and used 494
+processor seconds. Each of its last steps takes about twice as long as the one
+before, and step 31 alone took 196 processor seconds. The default solver of
+bmc3 took 125 processor seconds for step 29, about twice as long as CaDiCaL,
+and smtbmc with yices or bitwuzla and btormc were slower still. Most of the
+work comes from the free queue quanta. With every quantum at 64 bytes the queue
+bound alone passes 30 steps in 12 processor seconds, against 155 with free
+quanta.
 
-Cells and queue order stay bounded, apart from the packet count of every
-queue, which ``abc pdr`` proves. The free list runs through the buffer
-manager's link RAM and the packet lists through the queue manager's descriptor
-RAM and its write buffer ("lists in RAM" in the table). An induction would need
-a lemma for every list entry in the RAM, and an earlier run of ``abc pdr`` on
-the bounded cell and order tasks found no invariant within 15 minutes. Pushout,
-fit and the progress task with the real queue manager were not tried without a
-bound.
+``order_count`` passes in 9 seconds on the design as it was before the queue
+manager kept the non-empty flag of a queue in a register of its own (the
+change that shortened the request paths into the queue manager). Before that
+change the flag was decoded from the packet count. Now the flag agrees with
+the count only while no queue holds 32 packets, where the five-bit count would
+wrap to zero with the flag still set. A queue never holds more than 16,
+because every packet holds a cell of its own, but that follows only from cell
+ownership through the link RAM and the descriptor RAM. With an assumption that
+no queue takes a 17th packet, added for a trial run only, ``abc pdr`` proves
+the count in 3 seconds. Without it ``abc pdr`` reached frame 38 and kept
+restarting there until the limit, and two runs with other settings (more
+effort in generalization, and signal correspondence first) reached frames 40
+and 32 in about 410 processor seconds without an answer. k-induction with
+smtbmc fails for the same reason, since a link into a queue of 31 packets is a
+step from a state that satisfies the property.
+
+Cells and queue order stay bounded, and the unbounded packet count waits on the
+same cell ownership. The free list runs through the buffer manager's link RAM
+and the packet lists through the queue manager's descriptor RAM and its write
+buffer ("lists in RAM" in the table). An induction would need a lemma for every
+list entry in the RAM, and an earlier run of ``abc pdr`` on the bounded cell
+and order tasks found no invariant within 15 minutes. Pushout and fit were not
+tried without a bound, and ``abc pdr`` on the progress task with the real queue
+manager reached frame 12 in two minutes, far from an answer.
 
 The queue bound of the Progress bound section in the Interface specification is
 checked as written. For every backlogged queue the progress ghost counts the
