@@ -18,7 +18,7 @@ include tools/tools.mk
 .PHONY: ci tools-present lint elab test coverage mutants synth clean
 
 ci: tools-present
-	$(MAKE) -k lint elab test coverage
+	$(MAKE) -k lint elab test coverage formal mutants
 
 # EDA tools are installed with the machine, never by apt
 tools-present:
