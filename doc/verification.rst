@@ -296,10 +296,11 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
    admission_rules              Alpha codes 0 to 15 with F at 200, the example of the       threshold to the cell,
                                 Admission section, arrivals with F = -20, refused arrivals  CLASS_MISMATCH and
                                 with a TUSER mismatch or a length error                     LENGTH_ERRORS exact
-   random_mix                   1,200 random packets on every queue with video storms,      every packet and counter
-                                random TREADY, random pause_rx on audio, classes 2 and 6    against the model, pushout
-                                shaped, random quanta, a map and a pool COMMIT and reads
-                                in traffic
+   random_mix                   1,200 random packets on the queues of every class but       every packet and counter
+                                video, video storms while the link partner holds classes 0  against the model, ten pushout
+                                to 6, random TREADY, random pause_rx on audio, classes 2    runs or more
+                                and 6 shaped, random quanta, a map and a pool COMMIT and
+                                reads in traffic
    ===========================  ==========================================================  ===============================
 
 Port rates are the real rates in bytes per cycle at 450 MHz (1,820, 45,511 and

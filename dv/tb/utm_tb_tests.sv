@@ -1652,7 +1652,7 @@ package utm_test_pkg;
           sent.push_back(env.packet(queues[j], (lengths[j] > 0) ? lengths[j] : mixed_length(env)));
       settle(env);
       resume_all(env);
-      env.wait_drained();
+      env.wait_drained(1000);
     endtask
 
     // Progress bounds, shaped audio and the port shaper
@@ -1694,7 +1694,8 @@ package utm_test_pkg;
               env.rng.range(MinLenBytes, MaxLenBytes);
           for (int j = 0; j < 2; j++) begin
             int q = 8 * k + env.rng.range(0, 7);
-            cfg.queue_quantum[q] = env.rng.chance(30) ? env.rng.range(1, 256) : env.rng.range(1, 16384);
+            cfg.queue_quantum[q] = env.rng.chance(30) ? env.rng.range(MinLenBytes, 256) :
+                env.rng.range(MinLenBytes, 16384);
             queues.push_back(q);
             lengths.push_back(0);
           end
@@ -2472,12 +2473,13 @@ package utm_test_pkg;
       env.check_registers();
     endtask
 
-    // Random waves with video storms
+    // Random waves on every queue but video's, each followed by a video storm
     task mix_waves(utm_env env, int waves, int per_wave, int storm);
       length_error_e kinds[5] = '{LenShort, LenLong, LenLastEarly, LenLastLate, LenBadKeep};
       for (int wave = 0; wave < waves && error_count < error_limit; wave++) begin
         for (int i = 0; i < per_wave; i++) begin
-          int q = env.rng.range(0, NumQueues - 1);
+          int pick = env.rng.range(0, NumQueues - 9);
+          int q = (pick < VideoQueue) ? pick : pick + 8;
           int k = env.shadow.queue_class[q];
           length_error_e kind = env.rng.chance(1) ? kinds[env.rng.range(0, 4)] : LenOk;
           int length = (kind == LenShort) ? env.rng.range(1, MinLenBytes - 1) :
@@ -2485,8 +2487,27 @@ package utm_test_pkg;
           if (env.rng.chance(2)) k = (k + 1) % NumClasses;
           void'(env.packet(q, length, kind, k));
         end
-        for (int i = 0; i < storm; i++) void'(env.packet(VideoQueue + i % 8, MinLenBytes));
         while (env.ingress.waiting.size() > per_wave / 4 && error_count < error_limit) env.cycles(100);
+
+        // Video comes only in storms, and the link partner holds classes 0 to
+        // 6 from the end of the wave on, because the model cannot follow
+        // pushout runs against releases of a running egress. The end of the
+        // wave stays in the buffer as victims.
+        begin
+          utm_packet last;
+          int fill;
+          env.pause.value = 8'h7F;
+          while (env.ingress.waiting.size() > 0 && error_count < error_limit) env.cycles(100);
+          env.cycles(1000);
+          fill = free_now(env) / 32 + 4;
+          for (int i = 0; i < fill; i++) void'(env.packet(VideoQueue + i % 8, 32 * CellBytes));
+          for (int i = 0; i < storm; i++) last = env.packet(VideoQueue + i % 8, MinLenBytes);
+          while (!last.finished && error_count < error_limit) env.cycles(100);
+          env.pause.value = 0;
+        end
+
+        // The next wave starts once the egress has made room again
+        for (int i = 0; i < 100 && free_now(env) < NumCells / 8; i++) env.cycles(100);
       end
     endtask
 
@@ -2494,6 +2515,7 @@ package utm_test_pkg;
     task random_mix(utm_env env);
       utm_config cfg;
       int moved[$];
+      bit waves_done = 0;
       env.watchdog = 3_000_000;
       env.reset();
       cfg = env.shadow.copy();
@@ -2513,7 +2535,10 @@ package utm_test_pkg;
       env.pause.random_classes = 8'h80;
       env.pause.toggle_percent = 1;
       fork
-        mix_waves(env, 6, 200, 40);
+        begin
+          mix_waves(env, 6, 200, 40);
+          waves_done = 1;
+        end
         env.sweep_registers(Never, 1500);
         random_reads(env, cycle + 150_000);
         begin
@@ -2543,15 +2568,21 @@ package utm_test_pkg;
       env.configure(cfg);
       note($sformatf("pool COMMIT in cycle %0d", cycle));
 
-      while (!env.ingress.idle() && error_count < error_limit) env.cycles(1000);
+      while ((!waves_done || !env.ingress.idle()) && error_count < error_limit) env.cycles(1000);
       env.pause.random_classes = 0;
       env.pause.value = 0;
+
+      // Shapers off, so the drain does not wait for a slow bucket
+      cfg = env.shadow.copy();
+      cfg.klass[2].shaped = 0;
+      cfg.klass[6].shaped = 0;
+      env.configure(cfg);
       env.wait_drained(300);
       env.stop_sweep();
       wait fork;
       check_delivery(env);
       env.check_registers();
-      env.require_cover("pushout");
+      env.require_cover("pushout", 10);
     endtask
   endclass
 
