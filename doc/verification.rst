@@ -275,6 +275,12 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
    queue_bound                  Two queues alone in class 0 with quanta of 9,216 and 64     the wide queue waits two
                                 bytes, filled while paused, so the wide queue's bound is    decisions and never three,
                                 three decisions                                             ``reach_queue_bound``
+   map_walk_offsets             A map COMMIT whose walk reads the remapped queue from       every allowed offset seen,
+                                two cycles before to three after a pop, a link and an       counters, occupancies and
+                                eviction of it                                              egress against the model
+   map_commit_in_run            A map COMMIT requested while a pushout run waits for a      counters and egress against
+                                victim, with a packet of a remapped queue still being       the model (finding 11)
+                                written
    lossless_classes             Classes 2 and 3 lossless below video, class 3 with its      no victim in classes 2 and 3,
                                 pushout bit as well, filled to R + H one packet at a time,  pause_tx and its edges at every
                                 a video storm, single releases, XON over XOFF               step, LOSSLESS_DROP and irq
@@ -395,14 +401,10 @@ Limits
   low in the first cycle after a reset. The design raises it in the second
   cycle, so the first beat is taken one cycle later than the port allows. The
   test takes the beat when it comes, within 16 cycles.
-* CLASS_MISMATCH and LENGTH_ERRORS are checked as ranges where the
-  specification leaves the count open (see below).
 * A length-error discard cannot be made to end inside the run of a later
   arrival from the ports, because that arrival's first beat follows the
   discarded packet's last. ``pushout_release_discard`` puts the discard in the
   cycles just before the arrival, from no gap to three idle cycles.
-* No test commits a map while a pushout run waits (finding 11).
-* Formal and mutation runs are not part of this plan.
 
 Checkers under Verilator
 ------------------------
@@ -643,9 +645,5 @@ quantum and is served, and the second queue has then waited three decisions.
 Open questions on the specification
 -----------------------------------
 
-* It is not stated whether CLASS_MISMATCH counts arrivals that are dropped,
-  including those with a declared length error. The model accepts both.
-* It is not stated whether a packet refused by admission that also has a wrong
-  TLAST or TKEEP counts as a length error. The model accepts both.
 * The latency target says "leaves". The tests measure from the last ingress
   beat to the first egress beat presented.
