@@ -10,6 +10,10 @@ formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/s/^\([a-z][a-z0-9_]*\).*/\1/p' 
 FORMAL_TASKS := $(foreach group,$(FORMAL_GROUPS),$(addprefix $(group)/,$(call formal_tasks,$(group))))
 FORMAL_TARGETS := $(addprefix formal-,$(subst /,-,$(FORMAL_TASKS)))
 
+# The longest tasks start first, so that none of them starts last
+FORMAL_FIRST := $(filter formal-progress-bound formal-order-queues formal-order-count \
+  formal-fit-unfit formal-fit-counts,$(FORMAL_TARGETS))
+
 .PHONY: formal $(FORMAL_TARGETS)
 
 # Every task runs side by side. A task that fails, times out or is left
@@ -21,9 +25,10 @@ formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@rm -f $(FORMAL_BUILD)/*.result
 	@start=$$(date +%s); \
-	  $(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_TARGETS); \
+	  $(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_FIRST) \
+	    $(filter-out $(FORMAL_FIRST),$(FORMAL_TARGETS)); \
 	  failed=0; \
-	  printf '%-28s %-34s %-10s %6s\n' task result bound seconds; \
+	  printf '%-28s %-34s %-10s %6s %9s\n' task result bound seconds processor; \
 	  for task in $(subst /,_,$(FORMAL_TASKS)); do \
 	    line=$$(cat $(FORMAL_BUILD)/$$task.result 2> /dev/null) || line=$$(printf '%-28s %s' $$task "NOT RUN"); \
 	    echo "$$line"; \

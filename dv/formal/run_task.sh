@@ -18,6 +18,17 @@ MAKEFLAGS= TMPDIR=/tmp TERM=xterm timeout -k 10 $((limit + 60)) \
 result=$?
 seconds=$(($(date +%s) - start))
 
+# Processor seconds of sby and its engines, which is about the wall time the
+# task takes on a quiet core. A redirected builtin runs in this shell, where
+# times sees the children. An engine that sby stops at its timeout may never be
+# waited for, so a task that did not end on its own gets no figure.
+times > "$work.times"
+processor=$(tail -n 1 "$work.times" | awk '{ split($1, user, "m"); split($2, sys, "m");
+  printf "%d", user[1] * 60 + user[2] + sys[1] * 60 + sys[2] + 0.5 }')
+if [ $result -ne 0 ]; then
+  processor=-
+fi
+
 # Status, bound and the step of an expected failure
 status=$(cut -d' ' -f1 "$work/status" 2> /dev/null)
 if grep -q '^mode prove' "$work/config.sby" 2> /dev/null; then
@@ -32,5 +43,6 @@ fi
 if [ $result -ne 0 ]; then
   status="${status:-NO STATUS} (rc $result)"
 fi
-printf '%-28s %-34s %-10s %6s\n' "${group}_$task" "$status" "${bound:-?}" "$seconds" | tee "$work.result"
+printf '%-28s %-34s %-10s %6s %9s\n' "${group}_$task" "$status" "${bound:-?}" "$seconds" \
+  "$processor" | tee "$work.result"
 exit $result
