@@ -508,87 +508,81 @@ same properties, on the same ghost models, are concurrent assertions in
 
 Every task of a property file is a make target of its own
 (``formal-<group>-<task>``). ``make formal`` runs them side by side on all
-cores and prints one line per task. A task that fails, times out or is left
-undecided fails the target, and so does a call of sby that outlives its own
-timeout of 840 seconds by a minute. Each group has reach tasks that assert that
-the events its proofs are about never happen. They must fail within their
-depth, which shows that the depth reaches those events.
+cores, the longest first, and prints one line per task: its result, its
+depth, its wall seconds and the processor seconds of sby and its engines, which
+is about the wall time of the task on a quiet core. A task that fails, times
+out or is left undecided fails the target, and so does a call of sby that
+outlives its own timeout of 840 seconds by a minute, unless
+``dv/formal/known_issues.list`` names the task with its reason. Each group has
+reach tasks that assert that the events its proofs are about never happen.
+They must fail within their depth, which shows that the depth reaches those
+events.
 
 .. table:: Proof tasks of ``make formal``
 
-   ====================  ========================================  ===========  =====  ================  =======  ============
-   Task                  Properties                                Mode         Depth  Result            Seconds  Why bounded
-   ====================  ========================================  ===========  =====  ================  =======  ============
-   cells_offer           An offered cell is free                   BMC          27     timed out         849      lists in RAM
-   cells_one_packet      Every used cell is in one live packet     BMC          19     timed out         850      lists in RAM
-   cells_events          Opens, chains, links, handoffs,           BMC          16     timed out         850      lists in RAM
+   ====================  ========================================  ===========  =====  ==================  =======
+   Task                  Properties                                Mode         Depth  Result              Seconds
+   ====================  ========================================  ===========  =====  ==================  =======
+   cells_offer           An offered cell is free                   BMC          27     pass                86
+   cells_one_packet      Every used cell is in one live packet     BMC          19     pass                112
+   cells_events          Opens, chains, links, handoffs,           BMC          16     pass                137
                          evictions, releases and splices name
                          whole packets in the right state
-   cells_ingress         All 13 cell checks with the real ingress  BMC          16     timed out         850      lists in RAM
-   cells_reach           A link, a discard, a release and an       reach        14     reached at step   286
-                         eviction splice                                               13
-   cells_reach_recycle   A returned cell taken again               reach        30     timed out         850
-   order_queues          Counts, heads, tails and cells of every   BMC          16     timed out         849      lists in RAM
+   cells_ingress         All 13 cell checks with the real ingress  BMC          16     pass                30
+   cells_reach           A link, a discard, a release and an       reach        14     reached at step 13  8
+                         eviction splice
+   cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  181
+   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                402
                          queue, pops at the head, evictions at
                          the tail
-   order_count           Packet count of every queue               PDR          none   timed out         842
-   order_egress          Packets leave whole, in handoff order,    BMC          24     timed out         851      lists in RAM
+   order_count           Packet count of every queue               PDR          none   timed out           840
+   order_egress          Packets leave whole, in handoff order,    BMC          24     pass                62
                          with their TKEEP
-   order_egress_user     Queue and class on the first beat         BMC          28     pass              646      lists in RAM
-   order_reach_queues    A pop and an eviction of a queue of two   reach        16     reached at step   256
-                         packets                                                       15
-   order_reach_egress    A pop of a queue of two packets and a     reach        25     reached at step   560
-                         packet out                                                    24
-   pushout_classes       Runs only for pushout arrivals, unlinks   BMC          40     pass              715      not tried
+   order_egress_user     Queue and class on the first beat         BMC          28     pass                27
+   order_reach_queues    A pop and an eviction of a queue of two   reach        16     reached at step 15  8
+                         packets
+   order_reach_egress    A pop of a queue of two packets and a     reach        25     reached at step 24  26
+                         packet out
+   pushout_classes       Runs only for pushout arrivals, unlinks   BMC          40     pass                19
                          only in a run, victims of lower lossy
                          classes
-   pushout_apart         Victims neither written nor read, and     BMC          24     pass              691      not tried
+   pushout_apart         Victims neither written nor read, and     BMC          24     pass                39
                          the tail of their queue
-   pushout_reach         An eviction                               reach        22     reached at step   426
-                                                                                       21
-   fit_keeps             A refused arrival evicts nothing,         BMC          36     pass              331      not tried
+   pushout_reach         An eviction                               reach        22     reached at step 21  16
+   fit_keeps             A refused arrival evicts nothing,         BMC          36     pass                11
                          evictions only for an arrival
-   fit_start             A run starts only when the arrival fits   BMC          21     timed out         847      not tried
+   fit_start             A run starts only when the arrival fits   BMC          21     pass                55
                          with evictions
-   fit_unfit             An arrival that cannot fit is refused     BMC          26     timed out         848      not tried
-   fit_counts            Class counters within the buffer          BMC          26     timed out         845      not tried
-   fit_reach             A refusal and an admission after a run    reach        26     reached at step   463
-                                                                                       25
-   progress_queue_64     Queue bound, every queue quantum 64       k-induction  none   pass              33
+   fit_unfit             An arrival that cannot fit is refused     BMC          26     timed out           840
+   fit_counts            Class counters within the buffer          BMC          26     timed out           840
+   fit_reach             A refusal and an admission after a run    reach        26     reached at step 25  41
+   progress_queue_64     Queue bound, every queue quantum 64       k-induction  none   pass                5
                          bytes (N = 10)
-   progress_queue_2048   Queue bound, every queue quantum 2,048    k-induction  none   pass              98
+   progress_queue_2048   Queue bound, every queue quantum 2,048    k-induction  none   pass                10
                          bytes (N = 65)
-   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step   229
-                                                                                       15
-   progress_bound        Queue bound, class 0 within 3 decisions,  BMC          32     pass              498      not tried
+   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  21
+   progress_bound        Queue bound, class 0 within 3 decisions,  BMC          32     pass                694
                          audio within 1, all with the real queue
                          manager
-   progress_reach        Waits of class 0 and of audio             reach        30     reached at step   121
-                                                                                       20
-   ====================  ========================================  ===========  =====  ================  =======  ============
+   progress_reach        Waits of class 0 and of audio             reach        30     reached at step 20  13
+   ====================  ========================================  ===========  =====  ==================  =======
 
-The table comes from one run of ``make formal`` on eight cores, which took
-2,146 seconds. Other jobs kept the load average between 55 and 95 during the
-run, so a task got a small share of a core (``pushout_classes`` used 37
-processor seconds in its 715 seconds), and every task marked as timed out
-stopped at the limit short of its depth. The times say nothing about a quiet
-machine, and the target has yet to be timed on one. The queue manager and
-admission were still changing during the run, so tasks that started later read
-later versions of them, and ``progress_bound`` still had a limit of 600
-seconds. Runs of single tasks with longer limits gave more: ``fit_start``
-passes to 21 steps (41 minutes under the same load), while ``fit_unfit``
-reached 19 and ``fit_counts`` 15 of their 26 steps in an hour, with no failure.
-The rows of ``order_count`` and ``progress_bound`` come from a later run of
-their two targets side by side (``make -j2 formal-order-count
-formal-progress-bound``), with a load average of 4 to 15 on the eight cores.
-``progress_bound`` runs bmc3 on CaDiCaL (``abc bmc3 -c``) and used 494
-processor seconds. Each of its last steps takes about twice as long as the one
-before, and step 31 alone took 196 processor seconds. The default solver of
-bmc3 took 125 processor seconds for step 29, about twice as long as CaDiCaL,
-and smtbmc with yices or bitwuzla and btormc were slower still. Most of the
-work comes from the free queue quanta. With every quantum at 64 bytes the queue
-bound alone passes 30 steps in 12 processor seconds, against 155 with free
-quanta.
+The table comes from one run of ``make formal`` with four tasks at a time
+(``FORMAL_JOBS=4``) while the machine was otherwise quiet, before the longest
+tasks were made to start first, and the run took 1,265 seconds. The seconds are
+the processor seconds of each task, and each task used about as many processor
+seconds as wall seconds. A timed-out task stops at its limit of 840 seconds.
+The 25 tasks take about 4,500 processor seconds in all, so on eight cores the
+three tasks that time out set the length of the run. A run on eight cores under
+CI's conditions, also before that change, took 940 seconds. ``progress_bound``
+is the longest task that ends on its own, and ``order_queues`` the next.
+``progress_bound`` runs bmc3 on CaDiCaL (``abc bmc3 -c``). Each of its last
+steps takes about twice as long as the one before, and step 31 alone took 196
+processor seconds in an earlier run. The default solver of bmc3 took 125
+processor seconds for step 29, about twice as long as CaDiCaL, and smtbmc with
+yices or bitwuzla and btormc were slower still. Most of the work comes from the
+free queue quanta. With every quantum at 64 bytes the queue bound alone passes
+30 steps in 12 processor seconds, against 155 with free quanta.
 
 ``order_count`` passes in 9 seconds on the design as it was before the queue
 manager kept the non-empty flag of a queue in a register of its own (the
@@ -606,14 +600,40 @@ and 32 in about 410 processor seconds without an answer. k-induction with
 smtbmc fails for the same reason, since a link into a queue of 31 packets is a
 step from a state that satisfies the property.
 
+``fit_unfit`` and ``fit_counts`` do not finish their 26 steps, the depth at
+which ``fit_reach`` first sees a refusal and an admission after a run. Within
+the limit bmc3 reaches step 21 of ``fit_unfit`` and step 16 of ``fit_counts``,
+and from about step 14 on each step takes two to four times as long as the one
+before. On ``fit_counts`` bmc3 on CaDiCaL or Glucose grows at the same rate,
+and smtbmc with yices is no faster on either task. Runs of ``fit_counts`` with
+the pool modes and the map fixed, with no COMMIT, or with packet lengths in
+whole cells (every use of a length in these tasks goes through its cell count),
+and runs of both tasks with no reset after the first cycle, grow at the same
+rate too, so no one part of the configuration or of the stand-ins accounts for
+the growth. ``abc pdr`` reached frame 12 on both tasks in 840 seconds without
+an answer.
+
+We also tried k-induction of ``fit_counts`` with lemmas. They tie O and I of
+every class, less the pending credits, to the cells of the packets outside the
+queues (admitted, being written, and popped but not released) and in them, a
+pushout run's remaining shortfall to F and the arrival's shared need, and the
+queue manager's registers, descriptor RAM and write buffer to ghost lists that
+give every queued packet a rank and a cell position in its queue. The base case
+passes. Checked one group at a time with the other groups assumed, most groups
+close within a minute, but the groups on the ranks and positions of the queued
+packets, on the links held in the descriptor RAM, on the descriptor cycle and
+on the class counters gave no answer within five minutes each, and the whole
+induction gave none within 20 minutes. These are the list invariants that the
+unbounded cell and order proofs need as well. The lemmas are not in the tree.
+
 Cells and queue order stay bounded, and the unbounded packet count waits on the
 same cell ownership. The free list runs through the buffer manager's link RAM
 and the packet lists through the queue manager's descriptor RAM and its write
-buffer ("lists in RAM" in the table). An induction would need a lemma for every
-list entry in the RAM, and an earlier run of ``abc pdr`` on the bounded cell
-and order tasks found no invariant within 15 minutes. Pushout and fit were not
-tried without a bound, and ``abc pdr`` on the progress task with the real queue
-manager reached frame 12 in two minutes, far from an answer.
+buffer. An induction would need a lemma for every list entry in the RAM, and an
+earlier run of ``abc pdr`` on the bounded cell and order tasks found no
+invariant within 15 minutes. Pushout was not tried without a bound, fit as
+above, and ``abc pdr`` on the progress task with the real queue manager reached
+frame 12 in two minutes, far from an answer.
 
 The queue bound of the Progress bound section in the Interface specification is
 checked as written. For every backlogged queue the progress ghost counts the
