@@ -111,266 +111,286 @@ package utm_test_pkg;
     end
   endtask
 
-  task automatic smoke(utm_env env);
-    env.watchdog = 60_000;
-    env.reset();
-    for (int i = 0; i < 12; i++) void'(env.packet(9, env.random_length(MinLenBytes, 1518)));
-    env.wait_drained();
-    check_delivery(env);
-    env.check_registers();
-  endtask
+  class utm_smoke_test;
+    static task run(utm_env env);
+      env.watchdog = 60_000;
+      env.reset();
+      for (int i = 0; i < 12; i++) void'(env.packet(9, env.random_length(MinLenBytes, 1518)));
+      env.wait_drained();
+      check_delivery(env);
+      env.check_registers();
+    endtask
+  endclass
 
   // Random traffic with TREADY backpressure and an overloaded buffer
-  task automatic random_backpressure(utm_env env);
-    env.watchdog = 3_000_000;
-    env.reset();
-    env.ingress.gap_percent = 15;
-    env.mac.ready_percent = 55;
-    random_traffic(env, 1500, 2);
-    fork
-      random_reads(env, cycle + 120_000);
-      env.sweep_registers(cycle + 150_000);
-      begin
-        env.cycles(env.read_rng.range(20_000, 60_000));
-        env.clear_marks();
-      end
-    join_none
-    env.wait_drained(300);
-    wait fork;
-    check_delivery(env);
-    env.check_registers();
-  endtask
+  class utm_random_backpressure_test;
+    static task run(utm_env env);
+      env.watchdog = 3_000_000;
+      env.reset();
+      env.ingress.gap_percent = 15;
+      env.mac.ready_percent = 55;
+      random_traffic(env, 1500, 2);
+      fork
+        random_reads(env, cycle + 120_000);
+        env.sweep_registers(cycle + 150_000);
+        begin
+          env.cycles(env.read_rng.range(20_000, 60_000));
+          env.clear_marks();
+        end
+      join_none
+      env.wait_drained(300);
+      wait fork;
+      check_delivery(env);
+      env.check_registers();
+    endtask
+  endclass
 
   // Every kind of length error among good packets of the same queues
-  task automatic length_errors(utm_env env);
-    utm_config cfg;
-    int value;
-    length_error_e kinds[5] = '{LenShort, LenLong, LenLastEarly, LenLastLate, LenBadKeep};
-    env.watchdog = 400_000;
-    env.reset();
-    cfg = env.shadow.copy();
-    cfg.irq_enable = 1 << ErrorLength;
-    env.configure(cfg);
-    env.mac.ready_percent = 70;
-    for (int round = 0; round < 6; round++) begin
-      foreach (kinds[i]) begin
-        int q = env.rng.range(0, 47);
-        int length;
-        void'(env.packet(q, mixed_length(env)));
-        case (kinds[i])
-          LenShort: length = (round % 2) ? env.rng.range(1, MinLenBytes - 1) : MinLenBytes - 1;
-          LenLong: length = (round % 2) ? env.rng.range(MaxLenBytes + 1, 16383) : MaxLenBytes + 1;
-          LenLastEarly, LenLastLate: length = (round % 3 == 0) ? MinLenBytes : mixed_length(env);
-          default: length = mixed_length(env);
-        endcase
-        void'(env.packet(q, length, kinds[i]));
-        void'(env.packet(q, mixed_length(env)));
-      end
-    end
-    env.wait_drained();
-    check_delivery(env);
-    env.check_registers();
-    if (env.ctrl.irq !== 1'b1) fail("irq is low after length errors with LENGTH_ERROR enabled");
-
-    // Clear the sticky bit
-    env.write(RegError, 1 << ErrorLength);
-    env.model.clear_errors(1 << ErrorLength);
-    env.read(RegError, value);
-    if (value & (1 << ErrorLength)) fail("ERROR.LENGTH_ERROR stays set after a write of one");
-    env.cycles(2);
-    if (env.ctrl.irq !== 1'b0) fail("irq stays high after the error bit was cleared");
-    void'(env.packet(3, 200));
-    env.wait_drained();
-    env.check_registers();
-  endtask
-
-  // Fill past every pool with the egress paused, drain, then fill again
-  task automatic full_buffer(utm_env env);
-    env.watchdog = 3_000_000;
-    env.reset();
-    pause_all(env);
-    random_traffic(env, 2200);
-    fork
-      env.sweep_registers(Never, 1000);
-    join_none
-    settle(env);
-    env.stop_sweep();
-    env.check_registers(0);
-    note($sformatf("full buffer holds %0d cells", env.model.branches[0].total()));
-    if (env.model.covered("drop_reason_4") == 0) fail("the fill never reached a threshold");
-
-    resume_all(env);
-    env.wait_drained(300);
-    env.check_registers();
-
-    // The pools are whole again after the drain
-    pause_all(env);
-    for (int k = 0; k < NumClasses; k++) begin
-      for (int i = 0; i < 40; i++) begin
-        int q = queue_of_class(env, k);
-        void'(env.packet(q, (k == 7) ? 2560 : MaxLenBytes));
-      end
-    end
-    random_traffic(env, 300);
-    settle(env);
-    env.check_registers(0);
-    for (int k = 0; k < NumClasses; k++) begin
-      if (env.model.branches[0].occupancy[k] < env.shadow.klass[k].reserve)
-        fail($sformatf("class %0d holds %0d cells after the refill, under its reserve %0d", k,
-                       env.model.branches[0].occupancy[k], env.shadow.klass[k].reserve));
-    end
-    resume_all(env);
-    env.wait_drained(300);
-    check_delivery(env);
-    env.check_registers();
-  endtask
-
-  // Queues of one packet, and a link meeting the pop of the only packet
-  task automatic one_packet_queues(utm_env env);
-    int order[$];
-    env.watchdog = 1_500_000;
-    env.reset();
-    for (int round = 0; round < 3; round++) begin
-      order.delete();
-      for (int q = 0; q < NumQueues; q++) order.push_back(q);
-      order.shuffle();
-      foreach (order[i]) begin
-        utm_packet p = env.packet(order[i], mixed_length(env));
-        p.gap_before = env.rng.range(0, 40);
+  class utm_length_errors_test;
+    static task run(utm_env env);
+      utm_config cfg;
+      int value;
+      length_error_e kinds[5] = '{LenShort, LenLong, LenLastEarly, LenLastLate, LenBadKeep};
+      env.watchdog = 400_000;
+      env.reset();
+      cfg = env.shadow.copy();
+      cfg.irq_enable = 1 << ErrorLength;
+      env.configure(cfg);
+      env.mac.ready_percent = 70;
+      for (int round = 0; round < 6; round++) begin
+        foreach (kinds[i]) begin
+          int q = env.rng.range(0, 47);
+          int length;
+          void'(env.packet(q, mixed_length(env)));
+          case (kinds[i])
+            LenShort: length = (round % 2) ? env.rng.range(1, MinLenBytes - 1) : MinLenBytes - 1;
+            LenLong: length = (round % 2) ? env.rng.range(MaxLenBytes + 1, 16383) : MaxLenBytes + 1;
+            LenLastEarly, LenLastLate: length = (round % 3 == 0) ? MinLenBytes : mixed_length(env);
+            default: length = mixed_length(env);
+          endcase
+          void'(env.packet(q, length, kinds[i]));
+          void'(env.packet(q, mixed_length(env)));
+        end
       end
       env.wait_drained();
-    end
-    for (int i = 0; i < 150; i++) begin
-      longint out_before = env.mac.packets_out;
-      utm_packet p = env.packet(21, env.rng.range(MinLenBytes, 300));
-      p.gap_before = env.rng.range(0, 12);
-      while (env.mac.packets_out == out_before && !env.mac.presented) env.cycles(1);
-      env.cycles(env.rng.range(0, 6));
-    end
-    env.wait_drained();
-    check_delivery(env);
-    env.check_registers();
-  endtask
+      check_delivery(env);
+      env.check_registers();
+      if (env.ctrl.irq !== 1'b1) fail("irq is low after length errors with LENGTH_ERROR enabled");
+
+      // Clear the sticky bit
+      env.write(RegError, 1 << ErrorLength);
+      env.model.clear_errors(1 << ErrorLength);
+      env.read(RegError, value);
+      if (value & (1 << ErrorLength)) fail("ERROR.LENGTH_ERROR stays set after a write of one");
+      env.cycles(2);
+      if (env.ctrl.irq !== 1'b0) fail("irq stays high after the error bit was cleared");
+      void'(env.packet(3, 200));
+      env.wait_drained();
+      env.check_registers();
+    endtask
+  endclass
+
+  // Fill past every pool with the egress paused, drain, then fill again
+  class utm_full_buffer_test;
+    static task run(utm_env env);
+      env.watchdog = 3_000_000;
+      env.reset();
+      pause_all(env);
+      random_traffic(env, 2200);
+      fork
+        env.sweep_registers(Never, 1000);
+      join_none
+      settle(env);
+      env.stop_sweep();
+      env.check_registers(0);
+      note($sformatf("full buffer holds %0d cells", env.model.branches[0].total()));
+      if (env.model.covered("drop_reason_4") == 0) fail("the fill never reached a threshold");
+
+      resume_all(env);
+      env.wait_drained(300);
+      env.check_registers();
+
+      // The pools are whole again after the drain
+      pause_all(env);
+      for (int k = 0; k < NumClasses; k++) begin
+        for (int i = 0; i < 40; i++) begin
+          int q = queue_of_class(env, k);
+          void'(env.packet(q, (k == 7) ? 2560 : MaxLenBytes));
+        end
+      end
+      random_traffic(env, 300);
+      settle(env);
+      env.check_registers(0);
+      for (int k = 0; k < NumClasses; k++) begin
+        if (env.model.branches[0].occupancy[k] < env.shadow.klass[k].reserve)
+          fail($sformatf("class %0d holds %0d cells after the refill, under its reserve %0d", k,
+                         env.model.branches[0].occupancy[k], env.shadow.klass[k].reserve));
+      end
+      resume_all(env);
+      env.wait_drained(300);
+      check_delivery(env);
+      env.check_registers();
+    endtask
+  endclass
+
+  // Queues of one packet, and a link meeting the pop of the only packet
+  class utm_one_packet_queues_test;
+    static task run(utm_env env);
+      int order[$];
+      env.watchdog = 1_500_000;
+      env.reset();
+      for (int round = 0; round < 3; round++) begin
+        order.delete();
+        for (int q = 0; q < NumQueues; q++) order.push_back(q);
+        order.shuffle();
+        foreach (order[i]) begin
+          utm_packet p = env.packet(order[i], mixed_length(env));
+          p.gap_before = env.rng.range(0, 40);
+        end
+        env.wait_drained();
+      end
+      for (int i = 0; i < 150; i++) begin
+        longint out_before = env.mac.packets_out;
+        utm_packet p = env.packet(21, env.rng.range(MinLenBytes, 300));
+        p.gap_before = env.rng.range(0, 12);
+        while (env.mac.packets_out == out_before && !env.mac.presented) env.cycles(1);
+        env.cycles(env.rng.range(0, 6));
+      end
+      env.wait_drained();
+      check_delivery(env);
+      env.check_registers();
+    endtask
+  endclass
 
   // Shortest and longest packets and every last-beat fill
-  task automatic packet_sizes(utm_env env);
-    int lengths[$];
-    env.watchdog = 1_500_000;
-    env.reset();
-    env.mac.ready_percent = 80;
-    for (int length = MinLenBytes; length <= MinLenBytes + 2 * BeatBytes; length++) lengths.push_back(length);
-    for (int length = CellBytes - 8; length <= CellBytes + 8; length++) lengths.push_back(length);
-    for (int length = MaxLenBytes - 2 * BeatBytes; length <= MaxLenBytes; length++) lengths.push_back(length);
-    lengths.push_back(1500);
-    lengths.push_back(1518);
-    lengths.shuffle();
-    foreach (lengths[i]) void'(env.packet(env.rng.range(0, 55), lengths[i]));
-    env.wait_drained();
-    check_delivery(env);
-    env.check_registers();
-  endtask
+  class utm_packet_sizes_test;
+    static task run(utm_env env);
+      int lengths[$];
+      env.watchdog = 1_500_000;
+      env.reset();
+      env.mac.ready_percent = 80;
+      for (int length = MinLenBytes; length <= MinLenBytes + 2 * BeatBytes; length++) lengths.push_back(length);
+      for (int length = CellBytes - 8; length <= CellBytes + 8; length++) lengths.push_back(length);
+      for (int length = MaxLenBytes - 2 * BeatBytes; length <= MaxLenBytes; length++) lengths.push_back(length);
+      lengths.push_back(1500);
+      lengths.push_back(1518);
+      lengths.shuffle();
+      foreach (lengths[i]) void'(env.packet(env.rng.range(0, 55), lengths[i]));
+      env.wait_drained();
+      check_delivery(env);
+      env.check_registers();
+    endtask
+  endclass
 
   // Reset in mid-traffic, then an access on every port in the first cycle after it
-  task automatic reset_traffic(utm_env env);
-    env.watchdog = 2_000_000;
-    env.ingress.drive_in_reset = 1;
-    env.reset();
-    env.mac.ready_percent = 70;
-    fork
-      env.sweep_registers(Never, 1000);
-    join_none
-    for (int round = 0; round < 4; round++) begin
-      random_traffic(env, 150);
-      env.cycles(env.rng.range(1500, 5000));
-      if (round == 3) break;
-      env.reset(round + 2, 1);
-    end
-    if (env.first_cycle_resets != 3) fail($sformatf("%0d resets checked the first cycle", env.first_cycle_resets));
-    env.wait_drained();
-    env.stop_sweep();
-    check_delivery(env);
-    env.check_registers();
-  endtask
+  class utm_reset_traffic_test;
+    static task run(utm_env env);
+      env.watchdog = 2_000_000;
+      env.ingress.drive_in_reset = 1;
+      env.reset();
+      env.mac.ready_percent = 70;
+      fork
+        env.sweep_registers(Never, 1000);
+      join_none
+      for (int round = 0; round < 4; round++) begin
+        random_traffic(env, 150);
+        env.cycles(env.rng.range(1500, 5000));
+        if (round == 3) break;
+        env.reset(round + 2, 1);
+      end
+      if (env.first_cycle_resets != 3) fail($sformatf("%0d resets checked the first cycle", env.first_cycle_resets));
+      env.wait_drained();
+      env.stop_sweep();
+      check_delivery(env);
+      env.check_registers();
+    endtask
+  endclass
 
   // Started from a random state of every flop and RAM
-  task automatic random_init(utm_env env);
-    int value;
-    env.watchdog = 1_000_000;
-    env.reset(2);
-    env.read(RegStatus, value);
-    if (value != 0) fail($sformatf("STATUS reads %h after reset", value));
-    env.read(RegPortCtrl, value);
-    if (value != 'h0004_1400) fail($sformatf("PORT_CTRL reads %h after reset", value));
-    env.check_registers();
-    env.mac.ready_percent = 75;
-    random_traffic(env, 400);
-    fork
-      env.sweep_registers(Never, 1000);
-    join_none
-    env.wait_drained();
-    env.stop_sweep();
-    check_delivery(env);
-    env.check_registers();
-  endtask
+  class utm_random_init_test;
+    static task run(utm_env env);
+      int value;
+      env.watchdog = 1_000_000;
+      env.reset(2);
+      env.read(RegStatus, value);
+      if (value != 0) fail($sformatf("STATUS reads %h after reset", value));
+      env.read(RegPortCtrl, value);
+      if (value != 'h0004_1400) fail($sformatf("PORT_CTRL reads %h after reset", value));
+      env.check_registers();
+      env.mac.ready_percent = 75;
+      random_traffic(env, 400);
+      fork
+        env.sweep_registers(Never, 1000);
+      join_none
+      env.wait_drained();
+      env.stop_sweep();
+      check_delivery(env);
+      env.check_registers();
+    endtask
+  endclass
 
   // A new queue-to-class map committed while packets arrive and leave
-  task automatic map_rewrite(utm_env env);
-    utm_config cfg;
-    env.watchdog = 2_000_000;
-    env.reset();
-    env.ingress.gap_percent = 40;
-    env.mac.ready_percent = 70;
-    random_traffic(env, 250);
-    fork
-      random_reads(env, cycle + 20_000);
-      env.sweep_registers(cycle + 30_000, 1000);
-    join_none
-    env.cycles(3000);
-    cfg = env.shadow.copy();
-    for (int q = 0; q < 8; q++) cfg.queue_class[q] = 2;
-    for (int q = 8; q < 16; q++) cfg.queue_class[q] = 0;
-    for (int q = 40; q < 44; q++) cfg.queue_class[q] = 4;
-    cfg.queue_class[30] = 6;
-    cfg.queue_class[50] = 1;
-    env.configure(cfg);
-    random_traffic(env, 250);
-    env.cycles(2000);
+  class utm_map_rewrite_test;
+    static task run(utm_env env);
+      utm_config cfg;
+      env.watchdog = 2_000_000;
+      env.reset();
+      env.ingress.gap_percent = 40;
+      env.mac.ready_percent = 70;
+      random_traffic(env, 250);
+      fork
+        random_reads(env, cycle + 20_000);
+        env.sweep_registers(cycle + 30_000, 1000);
+      join_none
+      env.cycles(3000);
+      cfg = env.shadow.copy();
+      for (int q = 0; q < 8; q++) cfg.queue_class[q] = 2;
+      for (int q = 8; q < 16; q++) cfg.queue_class[q] = 0;
+      for (int q = 40; q < 44; q++) cfg.queue_class[q] = 4;
+      cfg.queue_class[30] = 6;
+      cfg.queue_class[50] = 1;
+      env.configure(cfg);
+      random_traffic(env, 250);
+      env.cycles(2000);
 
-    // Second map with the egress paused, checked while packets wait
-    pause_all(env);
-    cfg = env.shadow.copy();
-    for (int q = 0; q < 8; q++) cfg.queue_class[q] = 3;
-    cfg.queue_class[20] = 0;
-    random_traffic(env, 150);
-    env.cycles(500);
-    env.configure(cfg);
-    random_traffic(env, 100);
-    settle(env);
-    env.check_registers(0);
-    resume_all(env);
-    env.wait_drained();
-    check_delivery(env);
-    env.check_registers();
-    env.require_cover("class_moved_at_egress", 0);
-  endtask
+      // Second map with the egress paused, checked while packets wait
+      pause_all(env);
+      cfg = env.shadow.copy();
+      for (int q = 0; q < 8; q++) cfg.queue_class[q] = 3;
+      cfg.queue_class[20] = 0;
+      random_traffic(env, 150);
+      env.cycles(500);
+      env.configure(cfg);
+      random_traffic(env, 100);
+      settle(env);
+      env.check_registers(0);
+      resume_all(env);
+      env.wait_drained();
+      check_delivery(env);
+      env.check_registers();
+      env.require_cover("class_moved_at_egress", 0);
+    endtask
+  endclass
 
   // Video evicts lower classes from the tails of their queues
-  task automatic pushout(utm_env env);
-    env.watchdog = 2_000_000;
-    env.reset();
-    pause_all(env);
-    for (int i = 0; i < 900; i++) void'(env.packet(env.rng.range(0, 39), env.rng.range(MinLenBytes, 1518)));
-    for (int i = 0; i < 400; i++) void'(env.packet(env.rng.range(40, 47), mixed_length(env)));
-    settle(env);
-    env.check_registers(0);
-    env.require_cover("pushout");
-    env.require_cover("pushout_several");
-    env.require_cover("drop_reason_3");
-    resume_all(env);
-    env.wait_drained();
-    check_delivery(env);
-    env.check_registers();
-  endtask
+  class utm_pushout_test;
+    static task run(utm_env env);
+      env.watchdog = 2_000_000;
+      env.reset();
+      pause_all(env);
+      for (int i = 0; i < 900; i++) void'(env.packet(env.rng.range(0, 39), env.rng.range(MinLenBytes, 1518)));
+      for (int i = 0; i < 400; i++) void'(env.packet(env.rng.range(40, 47), mixed_length(env)));
+      settle(env);
+      env.check_registers(0);
+      env.require_cover("pushout");
+      env.require_cover("pushout_several");
+      env.require_cover("drop_reason_3");
+      resume_all(env);
+      env.wait_drained();
+      check_delivery(env);
+      env.check_registers();
+    endtask
+  endclass
 
   // Buffer with no shared space left, so every video arrival must evict
   task automatic fill_for_pushout(utm_env env, int lower_length);
@@ -395,150 +415,160 @@ package utm_test_pkg;
   endfunction
 
   // A lower-class packet still being written when a video arrival needs room
-  task automatic pushout_tail_arriving(utm_env env);
-    env.watchdog = 2_000_000;
-    env.reset();
-    pause_all(env);
-    fill_for_pushout(env, MinLenBytes);
-    for (int i = 0; i < 48; i++) begin
-      utm_packet lower = env.packet(env.rng.range(0, 7), env.rng.range(MinLenBytes, 300));
-      utm_packet video = env.packet(VideoQueue + env.rng.range(0, 7), env.rng.range(MinLenBytes, 400));
-      video.gap_before = i % 24;
-      settle(env, 80);
-      env.check_registers(0);
-    end
-    env.require_cover("pushout_decision_with_link_pending");
-    resume_all(env);
-    env.wait_drained();
-    env.check_registers();
-  endtask
+  class utm_pushout_tail_arriving_test;
+    static task run(utm_env env);
+      env.watchdog = 2_000_000;
+      env.reset();
+      pause_all(env);
+      fill_for_pushout(env, MinLenBytes);
+      for (int i = 0; i < 48; i++) begin
+        utm_packet lower = env.packet(env.rng.range(0, 7), env.rng.range(MinLenBytes, 300));
+        utm_packet video = env.packet(VideoQueue + env.rng.range(0, 7), env.rng.range(MinLenBytes, 400));
+        video.gap_before = i % 24;
+        settle(env, 80);
+        env.check_registers(0);
+      end
+      env.require_cover("pushout_decision_with_link_pending");
+      resume_all(env);
+      env.wait_drained();
+      env.check_registers();
+    endtask
+  endclass
 
   // An arrival larger than everything evictable is dropped and evicts nothing
-  task automatic pushout_too_large(utm_env env);
-    env.watchdog = 1_000_000;
-    env.reset();
-    pause_all(env);
-    fill_for_pushout(env, 3 * CellBytes);
-    for (int i = 0; i < 30; i++) void'(env.packet(env.rng.range(40, 47), MaxLenBytes));
-    for (int i = 0; i < 30; i++) void'(env.packet(env.rng.range(40, 47), 1500));
-    for (int i = 0; i < 10; i++) void'(env.packet(env.rng.range(40, 47), MaxLenBytes));
-    settle(env);
-    env.check_registers(0);
-    env.require_cover("drop_reason_3");
-    env.require_cover("pushout");
-    resume_all(env);
-    env.wait_drained();
-    env.check_registers();
-  endtask
+  class utm_pushout_too_large_test;
+    static task run(utm_env env);
+      env.watchdog = 1_000_000;
+      env.reset();
+      pause_all(env);
+      fill_for_pushout(env, 3 * CellBytes);
+      for (int i = 0; i < 30; i++) void'(env.packet(env.rng.range(40, 47), MaxLenBytes));
+      for (int i = 0; i < 30; i++) void'(env.packet(env.rng.range(40, 47), 1500));
+      for (int i = 0; i < 10; i++) void'(env.packet(env.rng.range(40, 47), MaxLenBytes));
+      settle(env);
+      env.check_registers(0);
+      env.require_cover("drop_reason_3");
+      env.require_cover("pushout");
+      resume_all(env);
+      env.wait_drained();
+      env.check_registers();
+    endtask
+  endclass
 
   // Audio held by the link partner while its reserve fills; the source honours XOFF
-  task automatic audio_pause_full(utm_env env);
-    int drops;
-    env.watchdog = 1_500_000;
-    env.reset();
-    env.ingress.xoff_delay = 900;
-    env.pause.value = 8'h80;
-    for (int i = 0; i < 360; i++) begin
-      void'(env.packet(AudioQueue + env.rng.range(0, 7), 372));
-      if (i % 3 == 0) void'(env.packet(env.rng.range(0, 39), env.rng.range(MinLenBytes, 1518)));
-    end
-    env.cycles(40_000);
-    if (!env.saw_xoff[7]) fail("pause_tx[7] never rose while audio was held");
-    env.wait_blocked();
-    env.model.flush(cycle);
-    env.check_registers(0);
-    resume_all(env);
-    env.wait_drained();
-    env.check_registers();
-    drops = 0;
-    for (int q = AudioQueue; q < AudioQueue + 8; q++) drops += int'(env.model.branches[0].dropped[q]);
-    if (drops != 0) fail($sformatf("%0d audio packets were dropped", drops));
-  endtask
+  class utm_audio_pause_full_test;
+    static task run(utm_env env);
+      int drops;
+      env.watchdog = 1_500_000;
+      env.reset();
+      env.ingress.xoff_delay = 900;
+      env.pause.value = 8'h80;
+      for (int i = 0; i < 360; i++) begin
+        void'(env.packet(AudioQueue + env.rng.range(0, 7), 372));
+        if (i % 3 == 0) void'(env.packet(env.rng.range(0, 39), env.rng.range(MinLenBytes, 1518)));
+      end
+      env.cycles(40_000);
+      if (!env.saw_xoff[7]) fail("pause_tx[7] never rose while audio was held");
+      env.wait_blocked();
+      env.model.flush(cycle);
+      env.check_registers(0);
+      resume_all(env);
+      env.wait_drained();
+      env.check_registers();
+      drops = 0;
+      for (int q = AudioQueue; q < AudioQueue + 8; q++) drops += int'(env.model.branches[0].dropped[q]);
+      if (drops != 0) fail($sformatf("%0d audio packets were dropped", drops));
+    endtask
+  endclass
 
   // No audio drop at a port rate, with video filling the rest of the buffer
-  task automatic audio_no_drop(utm_env env, int rate, int lookahead);
-    utm_config cfg;
-    int drops;
-    longint end_cycle;
-    env.watchdog = 3_000_000;
-    env.reset();
-    cfg = env.shadow.copy();
-    cfg.lookahead = lookahead;
-    env.configure(cfg);
-    env.mac.set_rate(rate);
-    env.ingress.xoff_delay = 900;
+  class utm_audio_no_drop_test;
+    static task run(utm_env env, int rate, int lookahead);
+      utm_config cfg;
+      int drops;
+      longint end_cycle;
+      env.watchdog = 3_000_000;
+      env.reset();
+      cfg = env.shadow.copy();
+      cfg.lookahead = lookahead;
+      env.configure(cfg);
+      env.mac.set_rate(rate);
+      env.ingress.xoff_delay = 900;
 
-    // Above 100 Mb/s the link partner holds the lower classes during the bursts,
-    // because the model cannot follow video pushout against releases at those rates
-    if (rate > Rate100M) env.pause.value = 8'h7F;
-    for (int i = 0; i < 600; i++) void'(env.packet(env.rng.range(0, 39), env.rng.range(MinLenBytes, 1518)));
-    for (int i = 0; i < 700; i++) void'(env.packet(env.rng.range(40, 47), mixed_length(env)));
-    for (int burst = 0; burst < 6; burst++) begin
-      for (int i = 0; i < 120; i++) begin
-        utm_packet p = env.packet(AudioQueue + env.rng.range(0, 7), env.rng.range(300, 400));
-        if (i == 0) p.gap_before = 2000;
+      // Above 100 Mb/s the link partner holds the lower classes during the bursts,
+      // because the model cannot follow video pushout against releases at those rates
+      if (rate > Rate100M) env.pause.value = 8'h7F;
+      for (int i = 0; i < 600; i++) void'(env.packet(env.rng.range(0, 39), env.rng.range(MinLenBytes, 1518)));
+      for (int i = 0; i < 700; i++) void'(env.packet(env.rng.range(40, 47), mixed_length(env)));
+      for (int burst = 0; burst < 6; burst++) begin
+        for (int i = 0; i < 120; i++) begin
+          utm_packet p = env.packet(AudioQueue + env.rng.range(0, 7), env.rng.range(300, 400));
+          if (i == 0) p.gap_before = 2000;
+        end
+        for (int i = 0; i < 100; i++) void'(env.packet(env.rng.range(40, 47), mixed_length(env)));
       end
-      for (int i = 0; i < 100; i++) void'(env.packet(env.rng.range(40, 47), mixed_length(env)));
-    end
-    end_cycle = cycle + ((rate < Rate2G5) ? 400_000 : 300_000);
-    while (cycle < end_cycle && !env.ingress.idle()) env.cycles(100);
-    env.ingress.waiting.delete();
-    while (env.ingress.current != null) env.cycles(1);
-    pause_all(env);
-    env.mac.set_rate(0);
-    env.cycles(2000);
-    env.model.flush(cycle);
-    env.check_registers(0);
-    if (!env.saw_xoff[7]) fail("audio never reached XOFF, so the test shows nothing");
-    drops = 0;
-    for (int q = AudioQueue; q < AudioQueue + 8; q++) drops += int'(env.model.branches[0].dropped[q]);
-    if (drops != 0) fail($sformatf("%0d audio packets were dropped", drops));
-    note($sformatf("audio peak occupancy %0d cells of %0d", env.model.branches[0].peak[7],
-                   env.shadow.klass[7].reserve + env.shadow.klass[7].headroom));
-  endtask
+      end_cycle = cycle + ((rate < Rate2G5) ? 400_000 : 300_000);
+      while (cycle < end_cycle && !env.ingress.idle()) env.cycles(100);
+      env.ingress.waiting.delete();
+      while (env.ingress.current != null) env.cycles(1);
+      pause_all(env);
+      env.mac.set_rate(0);
+      env.cycles(2000);
+      env.model.flush(cycle);
+      env.check_registers(0);
+      if (!env.saw_xoff[7]) fail("audio never reached XOFF, so the test shows nothing");
+      drops = 0;
+      for (int q = AudioQueue; q < AudioQueue + 8; q++) drops += int'(env.model.branches[0].dropped[q]);
+      if (drops != 0) fail($sformatf("%0d audio packets were dropped", drops));
+      note($sformatf("audio peak occupancy %0d cells of %0d", env.model.branches[0].peak[7],
+                     env.shadow.klass[7].reserve + env.shadow.klass[7].headroom));
+    endtask
+  endclass
 
   // Audio latency behind jumbo packets at a port rate
-  task automatic audio_latency(utm_env env, int rate, int lookahead, int samples);
-    utm_config cfg;
-    longint serial = (longint'(MaxLenBytes) << 16) / rate;
-    longint limit = serial + 100;
-    longint worst = 0;
-    int lower[$];
-    env.watchdog = 200_000 + (samples + 1) * (serial + 2000) * 2;
-    env.reset();
-    cfg = env.shadow.copy();
-    cfg.port_shaped = 1;
-    cfg.port_rate = rate;
-    cfg.port_burst = 0;
-    cfg.lookahead = lookahead;
-    env.configure(cfg);
-    env.mac.set_rate(rate);
-    for (int q = 0; q < 40; q += 9) lower.push_back(q);
-    fork
-      keep_backlog(env, lower, 2, Never, 1);
-    join_none
-    env.cycles(int'(min2(serial * 2, 20_000)));
-    for (int i = 0; i < samples; i++) begin
-      utm_packet p;
-      env.cycles(env.rng.range(0, int'(serial)));
-      p = env.packet(AudioQueue + (i % 8), env.rng.range(MinLenBytes, 372));
-      while (!p.seen && error_count < error_limit) env.cycles(1);
-      while (!p.done && error_count < error_limit) env.cycles(1);
-      if (p.t_present - p.t_last > worst) worst = p.t_present - p.t_last;
-      if (p.t_present - p.t_last > limit)
-        fail($sformatf("%s waited %0d cycles, over the target of %0d", p.describe(),
-                       p.t_present - p.t_last, limit));
-    end
-    note($sformatf("audio latency: worst %0d cycles, target %0d, margin %0d", worst, limit,
-                   limit - worst));
-    env.stop_sources = 1;
-    wait fork;
-    pause_all(env);
-    env.mac.set_rate(0);
-    env.wait_blocked();
-    settle(env);
-    env.check_registers(0);
-  endtask
+  class utm_audio_latency_test;
+    static task run(utm_env env, int rate, int lookahead, int samples);
+      utm_config cfg;
+      longint serial = (longint'(MaxLenBytes) << 16) / rate;
+      longint limit = serial + 100;
+      longint worst = 0;
+      int lower[$];
+      env.watchdog = 200_000 + (samples + 1) * (serial + 2000) * 2;
+      env.reset();
+      cfg = env.shadow.copy();
+      cfg.port_shaped = 1;
+      cfg.port_rate = rate;
+      cfg.port_burst = 0;
+      cfg.lookahead = lookahead;
+      env.configure(cfg);
+      env.mac.set_rate(rate);
+      for (int q = 0; q < 40; q += 9) lower.push_back(q);
+      fork
+        keep_backlog(env, lower, 2, Never, 1);
+      join_none
+      env.cycles(int'(min2(serial * 2, 20_000)));
+      for (int i = 0; i < samples; i++) begin
+        utm_packet p;
+        env.cycles(env.rng.range(0, int'(serial)));
+        p = env.packet(AudioQueue + (i % 8), env.rng.range(MinLenBytes, 372));
+        while (!p.seen && error_count < error_limit) env.cycles(1);
+        while (!p.done && error_count < error_limit) env.cycles(1);
+        if (p.t_present - p.t_last > worst) worst = p.t_present - p.t_last;
+        if (p.t_present - p.t_last > limit)
+          fail($sformatf("%s waited %0d cycles, over the target of %0d", p.describe(),
+                         p.t_present - p.t_last, limit));
+      end
+      note($sformatf("audio latency: worst %0d cycles, target %0d, margin %0d", worst, limit,
+                     limit - worst));
+      env.stop_sources = 1;
+      wait fork;
+      pause_all(env);
+      env.mac.set_rate(0);
+      env.wait_blocked();
+      settle(env);
+      env.check_registers(0);
+    endtask
+  endclass
 
   // Walk reads near queue operations and admission answers, counted by the
   // bound monitor utm_tb_walk_cover. An offset is the cycle in which the walk
@@ -565,340 +595,354 @@ package utm_test_pkg;
   bit commit_in_run;
   int commit_link_queue;
 
-  // Video arrivals back to back that each evict the given number of 64-byte
-  // packets, as short as their cells allow. The cycles per arrival are
-  // measured at the ingress, and the answer times by the walk monitor.
-  task automatic video_storm_of(utm_env env, int victims, int count, output real per_arrival);
-    int length = (victims == 1) ? MinLenBytes : (victims - 1) * CellBytes + 1;
-    utm_packet storm[$];
-    longint first = -1;
-    longint last = -1;
-    int evicting = 0;
-    per_arrival = 0.0;
-    pause_all(env);
-    fill_for_pushout(env, MinLenBytes);
-    foreach (answer_count[i]) begin
-      answer_count[i] = 0;
-      answer_cycles[i] = 0;
-      answer_longest[i] = 0;
-    end
-    for (int i = 0; i < count; i++) storm.push_back(env.packet(VideoQueue + (i % 8), length));
-    settle(env);
-    foreach (storm[i]) begin
-      if (storm[i].outcomes == 1 && storm[i].admitted && storm[i].victim_count == victims) begin
-        if (first < 0) first = storm[i].t_first;
-        last = storm[i].t_first;
-        evicting++;
-      end
-    end
-    if (evicting < count / 3) begin
-      fail($sformatf("only %0d of %0d storm arrivals evicted %0d packets each", evicting, count, victims));
-    end else if (answer_count[victims] == 0) begin
-      fail($sformatf("the walk monitor saw no answer after a run of %0d victims", victims));
-    end else begin
-      per_arrival = real'(last - first) / real'(evicting - 1);
-      note($sformatf({"video storm of %0d arrivals of %0d bytes that each evict %0d: %.2f cycles per ",
-                      "arrival, answer %.2f cycles after the request on average and %0d at most"},
-                     evicting, length, victims, per_arrival,
-                     real'(answer_cycles[victims]) / real'(answer_count[victims]),
-                     answer_longest[victims]));
-    end
-    env.check_registers(0);
-    resume_all(env);
-    env.wait_drained();
-    env.check_registers();
-  endtask
-
   // 64-byte video every four cycles, each evicting one 64-byte packet, then
   // storms that need two and four victims an arrival. The time a run takes is
   // specified from the cycle admission takes the request, which the ports do
   // not show, and those arrivals are longer in beats than their runs, so the
   // two storms are reported and not checked.
-  task automatic video_storm(utm_env env);
-    real per_arrival;
-    env.watchdog = 1_500_000;
-    env.reset();
-    video_storm_of(env, 1, 300, per_arrival);
-    if (per_arrival > 4.0) fail($sformatf("video storm takes %.2f cycles per arrival", per_arrival));
-    video_storm_of(env, 2, 150, per_arrival);
-    video_storm_of(env, 4, 75, per_arrival);
-  endtask
-
-  // 10 Gb/s egress kept full with mixed sizes and a quantum under the longest packet
-  task automatic utilization(utm_env env);
-    utm_config cfg;
-    int classes[$];
-    real used;
-    env.watchdog = 1_500_000;
-    env.reset();
-    cfg = env.shadow.copy();
-    for (int k = 0; k < 5; k++) cfg.klass[k].quantum = 1500;
-    for (int q = 0; q < 40; q++) cfg.queue_quantum[q] = 1500;
-    env.configure(cfg);
-    env.mac.set_rate(Rate10G);
-    for (int q = 0; q < 40; q += 3) classes.push_back(q);
-    fork
-      keep_backlog(env, classes, 3, cycle + 450_000, 2);
-    join_none
-    env.cycles(20_000);
-    env.mac.drained = 0;
-    env.mac.measured_cycles = 0;
-    env.mac.measuring = 1;
-    env.cycles(400_000);
-    env.mac.measuring = 0;
-    used = env.mac.utilization();
-    note($sformatf("egress utilization at 10 Gb/s: %.4f over %0d cycles", used, env.mac.measured_cycles));
-    if (used < 0.99) fail($sformatf("utilization %.4f is under 0.99", used));
-    wait fork;
-    env.mac.set_rate(0);
-    env.wait_drained();
-    env.check_registers();
-  endtask
-
-  // DWRR shares of classes and of queues within a class over 10,000 packets
-  task automatic dwrr_shares(utm_env env);
-    utm_config cfg;
-    int members[$];
-    int weights[4] = '{1000, 2000, 3000, 4000};
-    real total;
-    real class_total;
-    longint packets;
-    env.watchdog = 3_000_000;
-    env.reset();
-    cfg = env.shadow.copy();
-    for (int k = 0; k < 4; k++) cfg.klass[k].quantum = weights[k];
-    cfg.queue_quantum[1] = 1000;
-    cfg.queue_quantum[2] = 3000;
-    env.configure(cfg);
-    env.mac.ready_percent = 70;
-    members = '{1, 2, 9, 10, 17, 18, 25, 26};
-    fork
-      keep_backlog(env, members, 6, Never);
-    join_none
-    env.cycles(20_000);
-    env.model.measure = 1;
-    while (packets < 10_000 && error_count < error_limit) begin
-      env.cycles(1000);
-      packets = 0;
-      for (int k = 0; k < 4; k++) packets += env.model.class_packets[k];
-    end
-    env.model.measure = 0;
-    total = 0;
-    for (int k = 0; k < 4; k++) total += real'(env.model.class_bytes[k]);
-    for (int k = 0; k < 4; k++) begin
-      real share = real'(env.model.class_bytes[k]) / total;
-      real want = real'(weights[k]) / 10000.0;
-      note($sformatf("class %0d: %.4f of the bytes, configured %.4f", k, share, want));
-      if (share < want * 0.98 || share > want * 1.02)
-        fail($sformatf("class %0d share %.4f is not within 2%% of %.4f", k, share, want));
-    end
-    // Within a class the bound is one longest packet plus one quantum
-    class_total = real'(env.model.queue_bytes[1] + env.model.queue_bytes[2]);
-    begin
-      real share = real'(env.model.queue_bytes[1]) / class_total;
-      real error = real'(env.model.queue_bytes[1]) - 0.25 * class_total;
-      note($sformatf("queue 1: %.4f of class 0, configured 0.2500, off by %.0f bytes", share, error));
-      if (error > real'(MaxLenBytes + 1000) || -error > real'(MaxLenBytes + 1000))
-        fail($sformatf("queue 1 is %.0f bytes off its share", error));
-    end
-    env.stop_sources = 1;
-    env.cycles(100);
-    env.wait_drained();
-    env.check_registers();
-  endtask
-
-  // A 100 Mb/s class shaper against jumbo packets, with a quantum under one packet
-  task automatic shaper_jumbo(utm_env env);
-    utm_config cfg;
-    int shaped[$];
-    int others[$];
-    longint window;
-    real rate_bytes;
-    real bound;
-    env.watchdog = 3_000_000;
-    env.reset();
-    cfg = env.shadow.copy();
-    cfg.klass[2].shaped = 1;
-    cfg.klass[2].rate = Rate100M;
-    cfg.klass[2].burst = MaxLenBytes;
-    for (int k = 0; k < 5; k++) cfg.klass[k].quantum = 1500;
-    env.configure(cfg);
-    shaped = '{16, 17};
-    others = '{1, 9, 25};
-    fork
-      keep_backlog(env, shaped, 2, cycle + 710_000, 1);
-      keep_backlog(env, others, 4, cycle + 710_000);
-    join_none
-    env.cycles(5000);
-    env.model.measure = 1;
-    window = cycle;
-    env.cycles(700_000);
-    env.model.measure = 0;
-    window = cycle - window;
-    rate_bytes = real'(Rate100M) / 65536.0 * real'(window);
-    bound = rate_bytes + real'(MaxLenBytes) + 2.0 * real'(MaxLenBytes + cfg.overhead);
-    note($sformatf("shaped class sent %0d bytes in %0d cycles, the rate allows %.0f",
-                   env.model.class_bytes[2], window, rate_bytes));
-    if (real'(env.model.class_bytes[2]) > bound)
-      fail($sformatf("shaped class sent %0d bytes, over %.0f", env.model.class_bytes[2], bound));
-    if (real'(env.model.class_bytes[2]) < rate_bytes - 2.0 * real'(MaxLenBytes + cfg.overhead))
-      fail($sformatf("shaped class sent only %0d bytes", env.model.class_bytes[2]));
-    if (env.model.class_bytes[0] + env.model.class_bytes[1] + env.model.class_bytes[3] == 0)
-      fail("the other classes sent nothing");
-    wait fork;
-    cfg.klass[2].shaped = 0;
-    env.configure(cfg);
-    env.wait_drained();
-    env.check_registers();
-  endtask
-
-  // A one-packet lower-class queue becomes eligible around the cycle of a
-  // pushout decision that needs exactly that packet
-  task automatic pop_at_pushout(utm_env env);
-    env.watchdog = 1_500_000;
-    for (int offset = -12; offset <= 12; offset++) begin
-      utm_config cfg;
-      utm_packet lower;
-      utm_packet video;
-      env.reset();
-      cfg = env.shadow.copy();
-      cfg.klass[0].reserve = 900;
-      cfg.klass[1].reserve = 0;
-      env.configure(cfg);
+  class utm_video_storm_test;
+    // Video arrivals back to back that each evict the given number of 64-byte
+    // packets, as short as their cells allow. The cycles per arrival are
+    // measured at the ingress, and the answer times by the walk monitor.
+    static task video_storm_of(utm_env env, int victims, int count, output real per_arrival);
+      int length = (victims == 1) ? MinLenBytes : (victims - 1) * CellBytes + 1;
+      utm_packet storm[$];
+      longint first = -1;
+      longint last = -1;
+      int evicting = 0;
+      per_arrival = 0.0;
       pause_all(env);
-      lower = env.packet(8, CellBytes * 2);
-      while (free_now(env) > 0) begin
-        void'(env.packet(VideoQueue + env.rng.range(0, 7), (free_now(env) >= 4) ? CellBytes * 4 : MinLenBytes));
-        if (env.ingress.waiting.size() > 8) settle(env, 50);
+      fill_for_pushout(env, MinLenBytes);
+      foreach (answer_count[i]) begin
+        answer_count[i] = 0;
+        answer_cycles[i] = 0;
+        answer_longest[i] = 0;
       end
-      settle(env, 100);
-      if (free_now(env) != 0) fail($sformatf("the fill left %0d cells of shared space", free_now(env)));
-      video = env.packet(VideoQueue, CellBytes * 2);
-      video.gap_before = 20;
-      fork
-        begin
-          env.cycles(21 + offset);
-          env.pause.value = 8'hFD;
+      for (int i = 0; i < count; i++) storm.push_back(env.packet(VideoQueue + (i % 8), length));
+      settle(env);
+      foreach (storm[i]) begin
+        if (storm[i].outcomes == 1 && storm[i].admitted && storm[i].victim_count == victims) begin
+          if (first < 0) first = storm[i].t_first;
+          last = storm[i].t_first;
+          evicting++;
         end
-      join_none
-      settle(env, 200);
+      end
+      if (evicting < count / 3) begin
+        fail($sformatf("only %0d of %0d storm arrivals evicted %0d packets each", evicting, count, victims));
+      end else if (answer_count[victims] == 0) begin
+        fail($sformatf("the walk monitor saw no answer after a run of %0d victims", victims));
+      end else begin
+        per_arrival = real'(last - first) / real'(evicting - 1);
+        note($sformatf({"video storm of %0d arrivals of %0d bytes that each evict %0d: %.2f cycles per ",
+                        "arrival, answer %.2f cycles after the request on average and %0d at most"},
+                       evicting, length, victims, per_arrival,
+                       real'(answer_cycles[victims]) / real'(answer_count[victims]),
+                       answer_longest[victims]));
+      end
       env.check_registers(0);
-      pause_all(env);
       resume_all(env);
       env.wait_drained();
       env.check_registers();
-    end
-    env.require_cover("pushout_decision_with_pop_pending");
-  endtask
+    endtask
+
+    static task run(utm_env env);
+      real per_arrival;
+      env.watchdog = 1_500_000;
+      env.reset();
+      video_storm_of(env, 1, 300, per_arrival);
+      if (per_arrival > 4.0) fail($sformatf("video storm takes %.2f cycles per arrival", per_arrival));
+      video_storm_of(env, 2, 150, per_arrival);
+      video_storm_of(env, 4, 75, per_arrival);
+    endtask
+  endclass
+
+  // 10 Gb/s egress kept full with mixed sizes and a quantum under the longest packet
+  class utm_utilization_test;
+    static task run(utm_env env);
+      utm_config cfg;
+      int classes[$];
+      real used;
+      env.watchdog = 1_500_000;
+      env.reset();
+      cfg = env.shadow.copy();
+      for (int k = 0; k < 5; k++) cfg.klass[k].quantum = 1500;
+      for (int q = 0; q < 40; q++) cfg.queue_quantum[q] = 1500;
+      env.configure(cfg);
+      env.mac.set_rate(Rate10G);
+      for (int q = 0; q < 40; q += 3) classes.push_back(q);
+      fork
+        keep_backlog(env, classes, 3, cycle + 450_000, 2);
+      join_none
+      env.cycles(20_000);
+      env.mac.drained = 0;
+      env.mac.measured_cycles = 0;
+      env.mac.measuring = 1;
+      env.cycles(400_000);
+      env.mac.measuring = 0;
+      used = env.mac.utilization();
+      note($sformatf("egress utilization at 10 Gb/s: %.4f over %0d cycles", used, env.mac.measured_cycles));
+      if (used < 0.99) fail($sformatf("utilization %.4f is under 0.99", used));
+      wait fork;
+      env.mac.set_rate(0);
+      env.wait_drained();
+      env.check_registers();
+    endtask
+  endclass
+
+  // DWRR shares of classes and of queues within a class over 10,000 packets
+  class utm_dwrr_shares_test;
+    static task run(utm_env env);
+      utm_config cfg;
+      int members[$];
+      int weights[4] = '{1000, 2000, 3000, 4000};
+      real total;
+      real class_total;
+      longint packets;
+      env.watchdog = 3_000_000;
+      env.reset();
+      cfg = env.shadow.copy();
+      for (int k = 0; k < 4; k++) cfg.klass[k].quantum = weights[k];
+      cfg.queue_quantum[1] = 1000;
+      cfg.queue_quantum[2] = 3000;
+      env.configure(cfg);
+      env.mac.ready_percent = 70;
+      members = '{1, 2, 9, 10, 17, 18, 25, 26};
+      fork
+        keep_backlog(env, members, 6, Never);
+      join_none
+      env.cycles(20_000);
+      env.model.measure = 1;
+      while (packets < 10_000 && error_count < error_limit) begin
+        env.cycles(1000);
+        packets = 0;
+        for (int k = 0; k < 4; k++) packets += env.model.class_packets[k];
+      end
+      env.model.measure = 0;
+      total = 0;
+      for (int k = 0; k < 4; k++) total += real'(env.model.class_bytes[k]);
+      for (int k = 0; k < 4; k++) begin
+        real share = real'(env.model.class_bytes[k]) / total;
+        real want = real'(weights[k]) / 10000.0;
+        note($sformatf("class %0d: %.4f of the bytes, configured %.4f", k, share, want));
+        if (share < want * 0.98 || share > want * 1.02)
+          fail($sformatf("class %0d share %.4f is not within 2%% of %.4f", k, share, want));
+      end
+      // Within a class the bound is one longest packet plus one quantum
+      class_total = real'(env.model.queue_bytes[1] + env.model.queue_bytes[2]);
+      begin
+        real share = real'(env.model.queue_bytes[1]) / class_total;
+        real error = real'(env.model.queue_bytes[1]) - 0.25 * class_total;
+        note($sformatf("queue 1: %.4f of class 0, configured 0.2500, off by %.0f bytes", share, error));
+        if (error > real'(MaxLenBytes + 1000) || -error > real'(MaxLenBytes + 1000))
+          fail($sformatf("queue 1 is %.0f bytes off its share", error));
+      end
+      env.stop_sources = 1;
+      env.cycles(100);
+      env.wait_drained();
+      env.check_registers();
+    endtask
+  endclass
+
+  // A 100 Mb/s class shaper against jumbo packets, with a quantum under one packet
+  class utm_shaper_jumbo_test;
+    static task run(utm_env env);
+      utm_config cfg;
+      int shaped[$];
+      int others[$];
+      longint window;
+      real rate_bytes;
+      real bound;
+      env.watchdog = 3_000_000;
+      env.reset();
+      cfg = env.shadow.copy();
+      cfg.klass[2].shaped = 1;
+      cfg.klass[2].rate = Rate100M;
+      cfg.klass[2].burst = MaxLenBytes;
+      for (int k = 0; k < 5; k++) cfg.klass[k].quantum = 1500;
+      env.configure(cfg);
+      shaped = '{16, 17};
+      others = '{1, 9, 25};
+      fork
+        keep_backlog(env, shaped, 2, cycle + 710_000, 1);
+        keep_backlog(env, others, 4, cycle + 710_000);
+      join_none
+      env.cycles(5000);
+      env.model.measure = 1;
+      window = cycle;
+      env.cycles(700_000);
+      env.model.measure = 0;
+      window = cycle - window;
+      rate_bytes = real'(Rate100M) / 65536.0 * real'(window);
+      bound = rate_bytes + real'(MaxLenBytes) + 2.0 * real'(MaxLenBytes + cfg.overhead);
+      note($sformatf("shaped class sent %0d bytes in %0d cycles, the rate allows %.0f",
+                     env.model.class_bytes[2], window, rate_bytes));
+      if (real'(env.model.class_bytes[2]) > bound)
+        fail($sformatf("shaped class sent %0d bytes, over %.0f", env.model.class_bytes[2], bound));
+      if (real'(env.model.class_bytes[2]) < rate_bytes - 2.0 * real'(MaxLenBytes + cfg.overhead))
+        fail($sformatf("shaped class sent only %0d bytes", env.model.class_bytes[2]));
+      if (env.model.class_bytes[0] + env.model.class_bytes[1] + env.model.class_bytes[3] == 0)
+        fail("the other classes sent nothing");
+      wait fork;
+      cfg.klass[2].shaped = 0;
+      env.configure(cfg);
+      env.wait_drained();
+      env.check_registers();
+    endtask
+  endclass
+
+  // A one-packet lower-class queue becomes eligible around the cycle of a
+  // pushout decision that needs exactly that packet
+  class utm_pop_at_pushout_test;
+    static task run(utm_env env);
+      env.watchdog = 1_500_000;
+      for (int offset = -12; offset <= 12; offset++) begin
+        utm_config cfg;
+        utm_packet lower;
+        utm_packet video;
+        env.reset();
+        cfg = env.shadow.copy();
+        cfg.klass[0].reserve = 900;
+        cfg.klass[1].reserve = 0;
+        env.configure(cfg);
+        pause_all(env);
+        lower = env.packet(8, CellBytes * 2);
+        while (free_now(env) > 0) begin
+          void'(env.packet(VideoQueue + env.rng.range(0, 7), (free_now(env) >= 4) ? CellBytes * 4 : MinLenBytes));
+          if (env.ingress.waiting.size() > 8) settle(env, 50);
+        end
+        settle(env, 100);
+        if (free_now(env) != 0) fail($sformatf("the fill left %0d cells of shared space", free_now(env)));
+        video = env.packet(VideoQueue, CellBytes * 2);
+        video.gap_before = 20;
+        fork
+          begin
+            env.cycles(21 + offset);
+            env.pause.value = 8'hFD;
+          end
+        join_none
+        settle(env, 200);
+        env.check_registers(0);
+        pause_all(env);
+        resume_all(env);
+        env.wait_drained();
+        env.check_registers();
+      end
+      env.require_cover("pushout_decision_with_pop_pending");
+    endtask
+  endclass
 
   // Pools that claim more than the buffer: headroom under the occupancy, and a
   // full queue moved into the lossless class
-  task automatic overclaim(utm_env env);
-    utm_config cfg;
-    env.watchdog = 1_500_000;
-    env.reset();
-    pause_all(env);
-    for (int i = 0; i < 90; i++) void'(env.packet(AudioQueue + (i % 8), 1000));
-    settle(env);
-    cfg = env.shadow.copy();
-    cfg.klass[7].headroom = 50;
-    env.configure(cfg);
-    for (int i = 0; i < 10; i++) void'(env.packet(AudioQueue, 372));
-    for (int i = 0; i < 300; i++) void'(env.packet(env.rng.range(0, 47), mixed_length(env)));
-    settle(env);
-    env.check_registers(0);
-    for (int i = 0; i < 60; i++) void'(env.packet(3, 1500));
-    settle(env);
-    cfg = env.shadow.copy();
-    cfg.klass[7].headroom = 320;
-    cfg.queue_class[3] = 7;
-    env.configure(cfg);
-    for (int i = 0; i < 20; i++) void'(env.packet(AudioQueue + (i % 8), 372));
-    for (int i = 0; i < 200; i++) void'(env.packet(env.rng.range(0, 47), mixed_length(env)));
-    settle(env);
-    env.check_registers(0);
-    env.require_cover("drop_reason_2");
-    resume_all(env);
-    env.wait_drained();
-    check_delivery(env);
-    env.check_registers();
-  endtask
+  class utm_overclaim_test;
+    static task run(utm_env env);
+      utm_config cfg;
+      env.watchdog = 1_500_000;
+      env.reset();
+      pause_all(env);
+      for (int i = 0; i < 90; i++) void'(env.packet(AudioQueue + (i % 8), 1000));
+      settle(env);
+      cfg = env.shadow.copy();
+      cfg.klass[7].headroom = 50;
+      env.configure(cfg);
+      for (int i = 0; i < 10; i++) void'(env.packet(AudioQueue, 372));
+      for (int i = 0; i < 300; i++) void'(env.packet(env.rng.range(0, 47), mixed_length(env)));
+      settle(env);
+      env.check_registers(0);
+      for (int i = 0; i < 60; i++) void'(env.packet(3, 1500));
+      settle(env);
+      cfg = env.shadow.copy();
+      cfg.klass[7].headroom = 320;
+      cfg.queue_class[3] = 7;
+      env.configure(cfg);
+      for (int i = 0; i < 20; i++) void'(env.packet(AudioQueue + (i % 8), 372));
+      for (int i = 0; i < 200; i++) void'(env.packet(env.rng.range(0, 47), mixed_length(env)));
+      settle(env);
+      env.check_registers(0);
+      env.require_cover("drop_reason_2");
+      resume_all(env);
+      env.wait_drained();
+      check_delivery(env);
+      env.check_registers();
+    endtask
+  endclass
 
   // Register reset values and access rules
-  task automatic registers(utm_env env);
-    int value;
-    env.watchdog = 200_000;
-    env.reset();
-    env.read(RegId, value);
-    if (value != IdValue) fail($sformatf("ID reads %h", value));
-    env.read(RegPortCtrl, value);
-    if (value != 'h0004_1400) fail($sformatf("PORT_CTRL reads %h", value));
-    env.read(RegPortRate, value);
-    if (value != 'h100000) fail($sformatf("PORT_RATE reads %h", value));
-    env.read(RegPortBurst, value);
-    if (value != 0) fail($sformatf("PORT_BURST reads %h", value));
-    for (int k = 0; k < NumClasses; k++) begin
-      utm_config reset_values = new();
-      env.read(env.class_address(k, RegClassMode), value);
-      if (value != reset_values.mode_word(k)) fail($sformatf("class %0d MODE reads %h", k, value));
-      env.read(env.class_address(k, RegClassReserve), value);
-      if (value != reset_values.klass[k].reserve) fail($sformatf("class %0d RESERVE reads %h", k, value));
-      env.read(env.class_address(k, RegClassHeadroom), value);
-      if (value != reset_values.klass[k].headroom) fail($sformatf("class %0d HEADROOM reads %h", k, value));
-      env.read(env.class_address(k, RegClassXoff), value);
-      if (value != reset_values.xoff_word(k)) fail($sformatf("class %0d XOFF reads %h", k, value));
-      env.read(env.class_address(k, RegClassQuantum), value);
-      if (value != 2048) fail($sformatf("class %0d QUANTUM reads %h", k, value));
-      env.read(env.class_address(k, RegClassRate), value);
-      if (value != 'h100000) fail($sformatf("class %0d RATE reads %h", k, value));
-      env.read(env.class_address(k, RegClassBurst), value);
-      if (value != 16384) fail($sformatf("class %0d BURST reads %h", k, value));
-    end
-    for (int q = 0; q < NumQueues; q++) begin
-      env.read(RegQueueBase + 4 * q, value);
-      if (value != ((q >> 3) | (2048 << 16))) fail($sformatf("queue %0d config reads %h", q, value));
-    end
+  class utm_registers_test;
+    static task run(utm_env env);
+      int value;
+      env.watchdog = 200_000;
+      env.reset();
+      env.read(RegId, value);
+      if (value != IdValue) fail($sformatf("ID reads %h", value));
+      env.read(RegPortCtrl, value);
+      if (value != 'h0004_1400) fail($sformatf("PORT_CTRL reads %h", value));
+      env.read(RegPortRate, value);
+      if (value != 'h100000) fail($sformatf("PORT_RATE reads %h", value));
+      env.read(RegPortBurst, value);
+      if (value != 0) fail($sformatf("PORT_BURST reads %h", value));
+      for (int k = 0; k < NumClasses; k++) begin
+        utm_config reset_values = new();
+        env.read(env.class_address(k, RegClassMode), value);
+        if (value != reset_values.mode_word(k)) fail($sformatf("class %0d MODE reads %h", k, value));
+        env.read(env.class_address(k, RegClassReserve), value);
+        if (value != reset_values.klass[k].reserve) fail($sformatf("class %0d RESERVE reads %h", k, value));
+        env.read(env.class_address(k, RegClassHeadroom), value);
+        if (value != reset_values.klass[k].headroom) fail($sformatf("class %0d HEADROOM reads %h", k, value));
+        env.read(env.class_address(k, RegClassXoff), value);
+        if (value != reset_values.xoff_word(k)) fail($sformatf("class %0d XOFF reads %h", k, value));
+        env.read(env.class_address(k, RegClassQuantum), value);
+        if (value != 2048) fail($sformatf("class %0d QUANTUM reads %h", k, value));
+        env.read(env.class_address(k, RegClassRate), value);
+        if (value != 'h100000) fail($sformatf("class %0d RATE reads %h", k, value));
+        env.read(env.class_address(k, RegClassBurst), value);
+        if (value != 16384) fail($sformatf("class %0d BURST reads %h", k, value));
+      end
+      for (int q = 0; q < NumQueues; q++) begin
+        env.read(RegQueueBase + 4 * q, value);
+        if (value != ((q >> 3) | (2048 << 16))) fail($sformatf("queue %0d config reads %h", q, value));
+      end
 
-    // Access rules
-    env.write(RegId, 0, 1);
-    env.read(RegId, value);
-    if (value != IdValue) fail("a write to ID changed it");
-    env.write(RegTotalOccupancy, 5, 1);
-    env.read('h034, value, 1);
-    env.write('h0FC, 1, 1);
-    env.read(RegCommit, value);
-    if (value != 0) fail($sformatf("COMMIT reads %h", value));
-    env.read(RegHwmClear, value);
-    if (value != 0) fail($sformatf("HWM_CLEAR reads %h", value));
-    env.write(env.class_address(3, RegClassReserve), 'h12345678, 0, 4'b0001);
-    env.read(env.class_address(3, RegClassReserve), value);
-    if (value != 'h78) fail($sformatf("a byte write of RESERVE reads back %h", value));
-    env.write(env.class_address(3, RegClassReserve), 'hFFFF_FFFF);
-    env.read(env.class_address(3, RegClassReserve), value);
-    if (value != 'hFFF) fail($sformatf("RESERVE keeps reserved bits: %h", value));
-    env.write(env.class_address(3, RegClassReserve), 32);
-    env.write(RegIrqEnable, 'hFFFF_FFFF);
-    env.read(RegIrqEnable, value);
-    if (value != 7) fail($sformatf("IRQ_ENABLE reads %h", value));
-    env.write(RegIrqEnable, 0);
-    env.shadow.klass[3].reserve = 32;
+      // Access rules
+      env.write(RegId, 0, 1);
+      env.read(RegId, value);
+      if (value != IdValue) fail("a write to ID changed it");
+      env.write(RegTotalOccupancy, 5, 1);
+      env.read('h034, value, 1);
+      env.write('h0FC, 1, 1);
+      env.read(RegCommit, value);
+      if (value != 0) fail($sformatf("COMMIT reads %h", value));
+      env.read(RegHwmClear, value);
+      if (value != 0) fail($sformatf("HWM_CLEAR reads %h", value));
+      env.write(env.class_address(3, RegClassReserve), 'h12345678, 0, 4'b0001);
+      env.read(env.class_address(3, RegClassReserve), value);
+      if (value != 'h78) fail($sformatf("a byte write of RESERVE reads back %h", value));
+      env.write(env.class_address(3, RegClassReserve), 'hFFFF_FFFF);
+      env.read(env.class_address(3, RegClassReserve), value);
+      if (value != 'hFFF) fail($sformatf("RESERVE keeps reserved bits: %h", value));
+      env.write(env.class_address(3, RegClassReserve), 32);
+      env.write(RegIrqEnable, 'hFFFF_FFFF);
+      env.read(RegIrqEnable, value);
+      if (value != 7) fail($sformatf("IRQ_ENABLE reads %h", value));
+      env.write(RegIrqEnable, 0);
+      env.shadow.klass[3].reserve = 32;
 
-    // A commit whose reserves do not fit is refused
-    begin
-      utm_config cfg = env.shadow.copy();
-      cfg.klass[0].reserve = 1500;
-      env.configure(cfg, 1);
-      env.read(RegError, value);
-      if (!(value & (1 << ErrorCommitRefused))) fail("COMMIT_REFUSED is not set");
-      env.write(RegError, 1 << ErrorCommitRefused);
-      env.model.clear_errors(1 << ErrorCommitRefused);
-      cfg.klass[0].reserve = 32;
-      env.configure(cfg);
-    end
-    void'(env.packet(5, 100));
-    env.wait_drained();
-    env.check_registers();
-  endtask
+      // A commit whose reserves do not fit is refused
+      begin
+        utm_config cfg = env.shadow.copy();
+        cfg.klass[0].reserve = 1500;
+        env.configure(cfg, 1);
+        env.read(RegError, value);
+        if (!(value & (1 << ErrorCommitRefused))) fail("COMMIT_REFUSED is not set");
+        env.write(RegError, 1 << ErrorCommitRefused);
+        env.model.clear_errors(1 << ErrorCommitRefused);
+        cfg.klass[0].reserve = 32;
+        env.configure(cfg);
+      end
+      void'(env.packet(5, 100));
+      env.wait_drained();
+      env.check_registers();
+    endtask
+  endclass
 
   // Edge counts of one pause_tx bit, and the longest ingress stall
   int pause_rises;
@@ -907,478 +951,492 @@ package utm_test_pkg;
   bit stall_hold;
 
   // Video storm while two lower classes are backlogged and the egress runs
-  task automatic video_storm_share(utm_env env);
-    localparam int StormLength = 300;
-    localparam int BacklogLength = 512;
-    localparam int MinClassOne = 10;
-    utm_config cfg;
-    utm_packet storm[$];
-    int evicting = 0;
-    longint total;
-    longint bound;
-    longint error;
-    env.watchdog = 1_500_000;
-    env.reset();
+  class utm_video_storm_share_test;
+    static task run(utm_env env);
+      localparam int StormLength = 300;
+      localparam int BacklogLength = 512;
+      localparam int MinClassOne = 10;
+      utm_config cfg;
+      utm_packet storm[$];
+      int evicting = 0;
+      longint total;
+      longint bound;
+      longint error;
+      env.watchdog = 1_500_000;
+      env.reset();
 
-    // Classes 1 and 2 stay inside raised reserves, so their traffic never moves F
-    cfg = env.shadow.copy();
-    cfg.klass[1].reserve = 200;
-    cfg.klass[2].reserve = 200;
-    env.configure(cfg);
-    pause_all(env);
-    for (int i = 0; i < 48; i++) begin
-      void'(env.packet(8 + i % 8, BacklogLength));
-      void'(env.packet(16 + i % 8, BacklogLength));
-    end
-    fill_for_pushout(env, MinLenBytes);
-    env.check_registers(0);
+      // Classes 1 and 2 stay inside raised reserves, so their traffic never moves F
+      cfg = env.shadow.copy();
+      cfg.klass[1].reserve = 200;
+      cfg.klass[2].reserve = 200;
+      env.configure(cfg);
+      pause_all(env);
+      for (int i = 0; i < 48; i++) begin
+        void'(env.packet(8 + i % 8, BacklogLength));
+        void'(env.packet(16 + i % 8, BacklogLength));
+      end
+      fill_for_pushout(env, MinLenBytes);
+      env.check_registers(0);
 
-    // Storm with class 0 and video masked, classes 1 and 2 served
-    for (int i = 0; i < StormLength; i++) storm.push_back(env.packet(VideoQueue + (i % 8), MinLenBytes));
-    env.model.measure = 1;
-    env.pause.value = 8'hF9;
-    while (!storm[StormLength-1].finished && error_count < error_limit) env.cycles(1);
-    env.model.measure = 0;
-    pause_all(env);
-    settle(env);
-    env.check_registers(0);
+      // Storm with class 0 and video masked, classes 1 and 2 served
+      for (int i = 0; i < StormLength; i++) storm.push_back(env.packet(VideoQueue + (i % 8), MinLenBytes));
+      env.model.measure = 1;
+      env.pause.value = 8'hF9;
+      while (!storm[StormLength-1].finished && error_count < error_limit) env.cycles(1);
+      env.model.measure = 0;
+      pause_all(env);
+      settle(env);
+      env.check_registers(0);
 
-    foreach (storm[i])
-      if (storm[i].outcomes == 1 && storm[i].admitted && storm[i].victim_count == 1) evicting++;
-    if (evicting < StormLength * 9 / 10)
-      fail($sformatf("only %0d of %0d storm arrivals evicted one packet", evicting, StormLength));
-    note($sformatf("storm of %0d arrivals over %0d cycles: class 1 sent %0d packets, class 2 %0d",
-                   StormLength, storm[StormLength-1].t_last - storm[0].t_first,
-                   env.model.class_packets[1], env.model.class_packets[2]));
-    if (env.model.class_packets[1] < MinClassOne)
-      fail($sformatf("class 1 sent %0d packets during the storm, under %0d", env.model.class_packets[1],
-                     MinClassOne));
+      foreach (storm[i])
+        if (storm[i].outcomes == 1 && storm[i].admitted && storm[i].victim_count == 1) evicting++;
+      if (evicting < StormLength * 9 / 10)
+        fail($sformatf("only %0d of %0d storm arrivals evicted one packet", evicting, StormLength));
+      note($sformatf("storm of %0d arrivals over %0d cycles: class 1 sent %0d packets, class 2 %0d",
+                     StormLength, storm[StormLength-1].t_last - storm[0].t_first,
+                     env.model.class_packets[1], env.model.class_packets[2]));
+      if (env.model.class_packets[1] < MinClassOne)
+        fail($sformatf("class 1 sent %0d packets during the storm, under %0d", env.model.class_packets[1],
+                       MinClassOne));
 
-    // Equal quanta, so each class is within a quantum and a packet of half, plus
-    // one packet at each end of the window because bytes are counted at the egress
-    total = env.model.class_bytes[1] + env.model.class_bytes[2];
-    bound = cfg.klass[1].quantum + 3 * BacklogLength;
-    error = 2 * env.model.class_bytes[1] - total;
-    if (error < 0) error = -error;
-    if (error > 2 * bound)
-      fail($sformatf("class 1 sent %0d of %0d bytes, over %0d bytes off half", env.model.class_bytes[1],
-                     total, bound));
+      // Equal quanta, so each class is within a quantum and a packet of half, plus
+      // one packet at each end of the window because bytes are counted at the egress
+      total = env.model.class_bytes[1] + env.model.class_bytes[2];
+      bound = cfg.klass[1].quantum + 3 * BacklogLength;
+      error = 2 * env.model.class_bytes[1] - total;
+      if (error < 0) error = -error;
+      if (error > 2 * bound)
+        fail($sformatf("class 1 sent %0d of %0d bytes, over %0d bytes off half", env.model.class_bytes[1],
+                       total, bound));
 
-    resume_all(env);
-    env.wait_drained();
-    check_delivery(env);
-    env.check_registers();
-  endtask
+      resume_all(env);
+      env.wait_drained();
+      check_delivery(env);
+      env.check_registers();
+    endtask
+  endclass
 
   // Map commit in an XOFF episode, while audio still arrives from its source
-  task automatic xoff_map_commit(utm_env env);
-    utm_config cfg;
-    int drops = 0;
-    env.watchdog = 1_500_000;
-    env.reset();
-    env.ingress.xoff_delay = 900;
-    env.pause.value = 8'h80;
-    fork
-      count_pause_edges(env, 7);
-    join_none
-    for (int i = 0; i < 360; i++) begin
-      void'(env.packet(AudioQueue + env.rng.range(0, 7), 372));
-      if (i % 3 == 0) void'(env.packet(env.rng.range(0, 39), env.rng.range(MinLenBytes, 1518)));
-    end
-    while (env.ctrl.pause_tx[7] !== 1'b1) env.cycles(1);
-    env.cycles(300);
-
-    // The walk holds the ingress inside the source's reaction time
-    cfg = env.shadow.copy();
-    for (int q = 0; q < 8; q++) cfg.queue_class[q] = 2;
-    for (int q = 24; q < 28; q++) cfg.queue_class[q] = 1;
-    cfg.queue_class[45] = 0;
-    if (env.ingress.idle()) fail("the ingress went idle before the commit");
-    env.configure(cfg);
-    if (env.ctrl.pause_tx[7] !== 1'b1) fail("pause_tx[7] fell during the commit with audio held");
-
-    env.wait_blocked();
-    env.model.flush(cycle);
-    env.check_registers(0);
-    resume_all(env);
-    env.wait_drained();
-    env.check_registers();
-    for (int q = AudioQueue; q < AudioQueue + 8; q++) drops += int'(env.model.branches[0].dropped[q]);
-    if (drops != 0) fail($sformatf("%0d audio packets were dropped", drops));
-    if (pause_rises == 0 || pause_falls == 0)
-      fail($sformatf("pause_tx[7] rose %0d and fell %0d times", pause_rises, pause_falls));
-    if (env.ctrl.pause_tx[7] !== 1'b0) fail("pause_tx[7] is high after the drain");
-    note($sformatf("audio peak occupancy %0d cells of %0d, pause_tx[7] rose %0d and fell %0d times",
-                   env.model.branches[0].peak[7],
-                   env.shadow.klass[7].reserve + env.shadow.klass[7].headroom, pause_rises, pause_falls));
-  endtask
-
-  task automatic count_pause_edges(utm_env env, int k);
-    logic last = 0;
-    forever begin
-      @(posedge env.ctrl.clk);
-      if (env.ctrl.rst_n !== 1'b1) last = 0;
-      else begin
-        if (env.ctrl.pause_tx[k] === 1'b1 && last !== 1'b1) pause_rises++;
-        if (env.ctrl.pause_tx[k] === 1'b0 && last === 1'b1) pause_falls++;
-        last = env.ctrl.pause_tx[k];
-      end
-    end
-  endtask
-
-  // Jumbo video runs that meet releases of a running class and discarded packets
-  task automatic pushout_release_discard(utm_env env);
-    length_error_e kinds[3] = '{LenLastEarly, LenBadKeep, LenLastLate};
-    utm_packet runs[$];
-    utm_packet running[$];
-    int evicting = 0;
-    int overlaps = 0;
-    env.watchdog = 2_000_000;
-    env.reset();
-    pause_all(env);
-    for (int i = 0; i < 80; i++) running.push_back(env.packet(16 + i % 8, 512));
-    fill_for_pushout(env, MinLenBytes);
-    env.check_registers(0);
-
-    // Class 2 sits over its reserve, so every release it makes raises F
-    env.mac.set_rate(Rate10G);
-    env.pause.value = 8'hFB;
-    for (int round = 0; round < 8; round++) begin
-      utm_packet bad = env.packet(8 + round % 8, env.rng.range(300, 1500), kinds[round % 3]);
-      utm_packet video = env.packet(VideoQueue + round % 8, MaxLenBytes);
-      bad.gap_before = env.rng.range(0, 300);
-      video.gap_before = round % 4;
-      runs.push_back(video);
-    end
-    env.wait_sent();
-    pause_all(env);
-    env.mac.set_rate(0);
-    settle(env);
-    env.check_registers(0);
-
-    foreach (runs[i]) begin
-      longint run_end;
-      if (runs[i].victim_count == 0) continue;
-      evicting++;
-      run_end = runs[i].decide_high + 2 * runs[i].victim_count + 4;
-      foreach (running[j]) begin
-        if (running[j].seen && running[j].choose_low <= run_end &&
-            running[j].t_out_last + 2 >= runs[i].decide_low) begin
-          overlaps++;
-          break;
+  class utm_xoff_map_commit_test;
+    static task count_pause_edges(utm_env env, int k);
+      logic last = 0;
+      forever begin
+        @(posedge env.ctrl.clk);
+        if (env.ctrl.rst_n !== 1'b1) last = 0;
+        else begin
+          if (env.ctrl.pause_tx[k] === 1'b1 && last !== 1'b1) pause_rises++;
+          if (env.ctrl.pause_tx[k] === 1'b0 && last === 1'b1) pause_falls++;
+          last = env.ctrl.pause_tx[k];
         end
       end
-    end
-    note($sformatf("%0d of %0d jumbo arrivals evicted, %0d of them with a release open in the run",
-                   evicting, runs.size(), overlaps));
-    if (evicting < 6) fail($sformatf("only %0d jumbo arrivals needed a pushout run", evicting));
-    if (overlaps == 0) fail("no release fell inside a pushout run");
+    endtask
 
-    resume_all(env);
-    env.wait_drained();
-    check_delivery(env);
-    env.check_registers();
-  endtask
+    static task run(utm_env env);
+      utm_config cfg;
+      int drops = 0;
+      env.watchdog = 1_500_000;
+      env.reset();
+      env.ingress.xoff_delay = 900;
+      env.pause.value = 8'h80;
+      fork
+        count_pause_edges(env, 7);
+      join_none
+      for (int i = 0; i < 360; i++) begin
+        void'(env.packet(AudioQueue + env.rng.range(0, 7), 372));
+        if (i % 3 == 0) void'(env.packet(env.rng.range(0, 39), env.rng.range(MinLenBytes, 1518)));
+      end
+      while (env.ctrl.pause_tx[7] !== 1'b1) env.cycles(1);
+      env.cycles(300);
 
-  // Longest stretch of ingress TREADY low against a waiting beat, outside commits
-  task automatic watch_stalls(utm_env env);
-    longint run = 0;
-    forever begin
-      @(posedge env.ctrl.clk);
-      if (env.ctrl.rst_n === 1'b1 && !stall_hold && env.ingress.vif.tvalid === 1'b1 &&
-          env.ingress.vif.tready !== 1'b1)
-        run++;
-      else run = 0;
-      if (run > stall_worst) stall_worst = run;
-    end
-  endtask
+      // The walk holds the ingress inside the source's reaction time
+      cfg = env.shadow.copy();
+      for (int q = 0; q < 8; q++) cfg.queue_class[q] = 2;
+      for (int q = 24; q < 28; q++) cfg.queue_class[q] = 1;
+      cfg.queue_class[45] = 0;
+      if (env.ingress.idle()) fail("the ingress went idle before the commit");
+      env.configure(cfg);
+      if (env.ctrl.pause_tx[7] !== 1'b1) fail("pause_tx[7] fell during the commit with audio held");
 
-  task automatic configure_held(utm_env env, utm_config cfg, bit expect_refusal = 0);
-    stall_hold = 1;
-    env.configure(cfg, expect_refusal);
-    stall_hold = 0;
-  endtask
+      env.wait_blocked();
+      env.model.flush(cycle);
+      env.check_registers(0);
+      resume_all(env);
+      env.wait_drained();
+      env.check_registers();
+      for (int q = AudioQueue; q < AudioQueue + 8; q++) drops += int'(env.model.branches[0].dropped[q]);
+      if (drops != 0) fail($sformatf("%0d audio packets were dropped", drops));
+      if (pause_rises == 0 || pause_falls == 0)
+        fail($sformatf("pause_tx[7] rose %0d and fell %0d times", pause_rises, pause_falls));
+      if (env.ctrl.pause_tx[7] !== 1'b0) fail("pause_tx[7] is high after the drain");
+      note($sformatf("audio peak occupancy %0d cells of %0d, pause_tx[7] rose %0d and fell %0d times",
+                     env.model.branches[0].peak[7],
+                     env.shadow.klass[7].reserve + env.shadow.klass[7].headroom, pause_rises, pause_falls));
+    endtask
+  endclass
+
+  // Jumbo video runs that meet releases of a running class and discarded packets
+  class utm_pushout_release_discard_test;
+    static task run(utm_env env);
+      length_error_e kinds[3] = '{LenLastEarly, LenBadKeep, LenLastLate};
+      utm_packet runs[$];
+      utm_packet running[$];
+      int evicting = 0;
+      int overlaps = 0;
+      env.watchdog = 2_000_000;
+      env.reset();
+      pause_all(env);
+      for (int i = 0; i < 80; i++) running.push_back(env.packet(16 + i % 8, 512));
+      fill_for_pushout(env, MinLenBytes);
+      env.check_registers(0);
+
+      // Class 2 sits over its reserve, so every release it makes raises F
+      env.mac.set_rate(Rate10G);
+      env.pause.value = 8'hFB;
+      for (int round = 0; round < 8; round++) begin
+        utm_packet bad = env.packet(8 + round % 8, env.rng.range(300, 1500), kinds[round % 3]);
+        utm_packet video = env.packet(VideoQueue + round % 8, MaxLenBytes);
+        bad.gap_before = env.rng.range(0, 300);
+        video.gap_before = round % 4;
+        runs.push_back(video);
+      end
+      env.wait_sent();
+      pause_all(env);
+      env.mac.set_rate(0);
+      settle(env);
+      env.check_registers(0);
+
+      foreach (runs[i]) begin
+        longint run_end;
+        if (runs[i].victim_count == 0) continue;
+        evicting++;
+        run_end = runs[i].decide_high + 2 * runs[i].victim_count + 4;
+        foreach (running[j]) begin
+          if (running[j].seen && running[j].choose_low <= run_end &&
+              running[j].t_out_last + 2 >= runs[i].decide_low) begin
+            overlaps++;
+            break;
+          end
+        end
+      end
+      note($sformatf("%0d of %0d jumbo arrivals evicted, %0d of them with a release open in the run",
+                     evicting, runs.size(), overlaps));
+      if (evicting < 6) fail($sformatf("only %0d jumbo arrivals needed a pushout run", evicting));
+      if (overlaps == 0) fail("no release fell inside a pushout run");
+
+      resume_all(env);
+      env.wait_drained();
+      check_delivery(env);
+      env.check_registers();
+    endtask
+  endclass
 
   // Three ways to claim more cells than the buffer: a commit over the buffer,
   // a headroom under the audio occupancy, a full queue moved into audio
-  task automatic pool_overclaim(utm_env env);
-    localparam int StallLimit = 2 * MaxPktCells + 64;
-    utm_config cfg;
-    int value;
-    int threshold_drops;
-    int lossless_drops;
-    env.watchdog = 2_000_000;
-    env.reset();
-    fork
-      watch_stalls(env);
-    join_none
+  class utm_pool_overclaim_test;
+    // Longest stretch of ingress TREADY low against a waiting beat, outside commits
+    static task watch_stalls(utm_env env);
+      longint run = 0;
+      forever begin
+        @(posedge env.ctrl.clk);
+        if (env.ctrl.rst_n === 1'b1 && !stall_hold && env.ingress.vif.tvalid === 1'b1 &&
+            env.ingress.vif.tready !== 1'b1)
+          run++;
+        else run = 0;
+        if (run > stall_worst) stall_worst = run;
+      end
+    endtask
 
-    // Refused because of the lossless headroom of class 3
-    cfg = env.shadow.copy();
-    cfg.klass[3].lossless = 1;
-    cfg.klass[3].headroom = 700;
-    cfg.klass[3].xoff = 600;
-    cfg.klass[3].xon = 500;
-    cfg.klass[0].reserve = 400;
-    configure_held(env, cfg, 1);
-    env.read(env.class_address(3, RegClassHeadroom), value);
-    if (value != 700) fail($sformatf("class 3 HEADROOM reads %0d after the refused commit", value));
+    static task configure_held(utm_env env, utm_config cfg, bit expect_refusal = 0);
+      stall_hold = 1;
+      env.configure(cfg, expect_refusal);
+      stall_hold = 0;
+    endtask
 
-    // Traffic under the kept values: class 3 lossy, class 0 on its old reserve
-    threshold_drops = env.model.covered("drop_reason_4");
-    pause_all(env);
-    for (int i = 0; i < 120; i++) begin
-      void'(env.packet(24 + i % 8, 1500));
-      if (i % 2 == 0) void'(env.packet(i % 8, 1500));
-    end
-    settle(env);
-    env.check_registers(0);
-    if (env.model.covered("drop_reason_4") == threshold_drops)
-      fail("no threshold drop under the kept values, so the refusal shows nothing");
-    resume_all(env);
-    env.wait_drained();
-    env.check_registers();
-    env.write(RegError, 1 << ErrorCommitRefused);
-    env.model.clear_errors(1 << ErrorCommitRefused);
-    cfg.klass[3].lossless = 0;
-    cfg.klass[3].headroom = 0;
-    cfg.klass[3].xoff = 0;
-    cfg.klass[3].xon = 0;
-    cfg.klass[0].reserve = 32;
-    configure_held(env, cfg);
+    static task run(utm_env env);
+      localparam int StallLimit = 2 * MaxPktCells + 64;
+      utm_config cfg;
+      int value;
+      int threshold_drops;
+      int lossless_drops;
+      env.watchdog = 2_000_000;
+      env.reset();
+      fork
+        watch_stalls(env);
+      join_none
 
-    // Headroom lowered under the audio occupancy
-    pause_all(env);
-    for (int i = 0; i < 90; i++) void'(env.packet(AudioQueue + i % 8, 1024));
-    settle(env);
-    cfg = env.shadow.copy();
-    cfg.klass[7].headroom = 50;
-    configure_held(env, cfg);
-    lossless_drops = env.model.covered("drop_reason_2");
-    for (int i = 0; i < 12; i++) void'(env.packet(AudioQueue + i % 8, 372));
-    for (int i = 0; i < 300; i++) void'(env.packet(env.rng.range(0, 47), mixed_length(env)));
-    settle(env);
-    env.check_registers(0);
-    if (env.model.covered("drop_reason_2") == lossless_drops) fail("no lossless drop under the lowered headroom");
+      // Refused because of the lossless headroom of class 3
+      cfg = env.shadow.copy();
+      cfg.klass[3].lossless = 1;
+      cfg.klass[3].headroom = 700;
+      cfg.klass[3].xoff = 600;
+      cfg.klass[3].xon = 500;
+      cfg.klass[0].reserve = 400;
+      configure_held(env, cfg, 1);
+      env.read(env.class_address(3, RegClassHeadroom), value);
+      if (value != 700) fail($sformatf("class 3 HEADROOM reads %0d after the refused commit", value));
 
-    // A full lower queue moved into audio, filled under the largest alpha once
-    // classes 0 to 4 have drained
-    env.pause.value = 8'hE0;
-    env.wait_blocked();
-    pause_all(env);
-    cfg = env.shadow.copy();
-    cfg.klass[0].alpha = AlphaMax;
-    configure_held(env, cfg);
-    for (int i = 0; i < 80; i++) void'(env.packet(3, 1500));
-    settle(env);
-    cfg = env.shadow.copy();
-    cfg.klass[7].headroom = 320;
-    cfg.queue_class[3] = 7;
-    configure_held(env, cfg);
-    env.cycles(10);
-    env.model.flush(cycle);
-    if (env.model.branches[0].occupancy[7] <= cfg.klass[7].reserve + cfg.klass[7].headroom)
-      fail($sformatf("the remap leaves audio at %0d cells, within its pool", env.model.branches[0].occupancy[7]));
-    for (int i = 0; i < 20; i++) void'(env.packet(AudioQueue + i % 8, 372));
-    for (int i = 0; i < 200; i++) void'(env.packet(env.rng.range(0, 47), mixed_length(env)));
-    settle(env);
-    env.check_registers(0);
-    note($sformatf("audio holds %0d cells against R + H of %0d", env.model.branches[0].occupancy[7],
-                   cfg.klass[7].reserve + cfg.klass[7].headroom));
-    resume_all(env);
-    env.wait_drained();
-    check_delivery(env);
-    env.check_registers();
-    note($sformatf("longest ingress stall outside commits: %0d cycles", stall_worst));
-    if (stall_worst > StallLimit)
-      fail($sformatf("the ingress stalled for %0d cycles, over %0d", stall_worst, StallLimit));
-  endtask
+      // Traffic under the kept values: class 3 lossy, class 0 on its old reserve
+      threshold_drops = env.model.covered("drop_reason_4");
+      pause_all(env);
+      for (int i = 0; i < 120; i++) begin
+        void'(env.packet(24 + i % 8, 1500));
+        if (i % 2 == 0) void'(env.packet(i % 8, 1500));
+      end
+      settle(env);
+      env.check_registers(0);
+      if (env.model.covered("drop_reason_4") == threshold_drops)
+        fail("no threshold drop under the kept values, so the refusal shows nothing");
+      resume_all(env);
+      env.wait_drained();
+      env.check_registers();
+      env.write(RegError, 1 << ErrorCommitRefused);
+      env.model.clear_errors(1 << ErrorCommitRefused);
+      cfg.klass[3].lossless = 0;
+      cfg.klass[3].headroom = 0;
+      cfg.klass[3].xoff = 0;
+      cfg.klass[3].xon = 0;
+      cfg.klass[0].reserve = 32;
+      configure_held(env, cfg);
+
+      // Headroom lowered under the audio occupancy
+      pause_all(env);
+      for (int i = 0; i < 90; i++) void'(env.packet(AudioQueue + i % 8, 1024));
+      settle(env);
+      cfg = env.shadow.copy();
+      cfg.klass[7].headroom = 50;
+      configure_held(env, cfg);
+      lossless_drops = env.model.covered("drop_reason_2");
+      for (int i = 0; i < 12; i++) void'(env.packet(AudioQueue + i % 8, 372));
+      for (int i = 0; i < 300; i++) void'(env.packet(env.rng.range(0, 47), mixed_length(env)));
+      settle(env);
+      env.check_registers(0);
+      if (env.model.covered("drop_reason_2") == lossless_drops) fail("no lossless drop under the lowered headroom");
+
+      // A full lower queue moved into audio, filled under the largest alpha once
+      // classes 0 to 4 have drained
+      env.pause.value = 8'hE0;
+      env.wait_blocked();
+      pause_all(env);
+      cfg = env.shadow.copy();
+      cfg.klass[0].alpha = AlphaMax;
+      configure_held(env, cfg);
+      for (int i = 0; i < 80; i++) void'(env.packet(3, 1500));
+      settle(env);
+      cfg = env.shadow.copy();
+      cfg.klass[7].headroom = 320;
+      cfg.queue_class[3] = 7;
+      configure_held(env, cfg);
+      env.cycles(10);
+      env.model.flush(cycle);
+      if (env.model.branches[0].occupancy[7] <= cfg.klass[7].reserve + cfg.klass[7].headroom)
+        fail($sformatf("the remap leaves audio at %0d cells, within its pool", env.model.branches[0].occupancy[7]));
+      for (int i = 0; i < 20; i++) void'(env.packet(AudioQueue + i % 8, 372));
+      for (int i = 0; i < 200; i++) void'(env.packet(env.rng.range(0, 47), mixed_length(env)));
+      settle(env);
+      env.check_registers(0);
+      note($sformatf("audio holds %0d cells against R + H of %0d", env.model.branches[0].occupancy[7],
+                     cfg.klass[7].reserve + cfg.klass[7].headroom));
+      resume_all(env);
+      env.wait_drained();
+      check_delivery(env);
+      env.check_registers();
+      note($sformatf("longest ingress stall outside commits: %0d cycles", stall_worst));
+      if (stall_worst > StallLimit)
+        fail($sformatf("the ingress stalled for %0d cycles, over %0d", stall_worst, StallLimit));
+    endtask
+  endclass
 
   // A legal commit that leaves F negative, then a video arrival larger than F + E
-  task automatic negative_free_space(utm_env env);
-    utm_config cfg;
-    utm_packet oversized;
-    utm_packet one_cell;
-    env.watchdog = 1_500_000;
-    env.reset();
-    cfg = env.shadow.copy();
-    for (int k = 0; k < 7; k++) cfg.klass[k].reserve = 0;
-    env.configure(cfg);
+  class utm_negative_free_space_test;
+    static task run(utm_env env);
+      utm_config cfg;
+      utm_packet oversized;
+      utm_packet one_cell;
+      env.watchdog = 1_500_000;
+      env.reset();
+      cfg = env.shadow.copy();
+      for (int k = 0; k < 7; k++) cfg.klass[k].reserve = 0;
+      env.configure(cfg);
 
-    // Class 0 holds about 350 linked cells and video the rest
-    pause_all(env);
-    for (int i = 0; i < 88; i++) void'(env.packet(i % 8, 4 * CellBytes));
-    settle(env);
-    while (free_now(env) > 0) begin
-      void'(env.packet(VideoQueue + env.rng.range(0, 7), (free_now(env) >= 8) ? 8 * CellBytes : CellBytes));
-      if (env.ingress.waiting.size() > 16) settle(env, 50);
-    end
-    settle(env);
-    if (free_now(env) != 0) fail($sformatf("the fill left %0d cells of shared space", free_now(env)));
-    env.check_registers(0);
-    note($sformatf("class 0 holds %0d cells, video %0d", env.model.branches[0].occupancy[0],
-                   env.model.branches[0].occupancy[5]));
+      // Class 0 holds about 350 linked cells and video the rest
+      pause_all(env);
+      for (int i = 0; i < 88; i++) void'(env.packet(i % 8, 4 * CellBytes));
+      settle(env);
+      while (free_now(env) > 0) begin
+        void'(env.packet(VideoQueue + env.rng.range(0, 7), (free_now(env) >= 8) ? 8 * CellBytes : CellBytes));
+        if (env.ingress.waiting.size() > 16) settle(env, 50);
+      end
+      settle(env);
+      if (free_now(env) != 0) fail($sformatf("the fill left %0d cells of shared space", free_now(env)));
+      env.check_registers(0);
+      note($sformatf("class 0 holds %0d cells, video %0d", env.model.branches[0].occupancy[0],
+                     env.model.branches[0].occupancy[5]));
 
-    // Audio reserve raised by 300 over cells in use
-    cfg = env.shadow.copy();
-    cfg.klass[7].reserve += 300;
-    env.configure(cfg);
-    env.cycles(10);
-    if (free_now(env) != -300) fail($sformatf("F is %0d after the commit, not -300", free_now(env)));
-    oversized = env.packet(VideoQueue, MaxLenBytes);
-    settle(env);
-    env.check_registers(0);
-    if (oversized.outcomes != 1 || oversized.admitted || oversized.victim_count != 0)
-      fail("the model does not drop the 72-cell arrival without eviction, so the case is not reached");
+      // Audio reserve raised by 300 over cells in use
+      cfg = env.shadow.copy();
+      cfg.klass[7].reserve += 300;
+      env.configure(cfg);
+      env.cycles(10);
+      if (free_now(env) != -300) fail($sformatf("F is %0d after the commit, not -300", free_now(env)));
+      oversized = env.packet(VideoQueue, MaxLenBytes);
+      settle(env);
+      env.check_registers(0);
+      if (oversized.outcomes != 1 || oversized.admitted || oversized.victim_count != 0)
+        fail("the model does not drop the 72-cell arrival without eviction, so the case is not reached");
 
-    // One cell still fits F + E, so this run must climb out of the negative F
-    one_cell = env.packet(VideoQueue + 1, MinLenBytes);
-    settle(env);
-    env.check_registers(0);
-    if (!one_cell.admitted || one_cell.victim_count == 0) fail("the one-cell arrival did not start a run");
+      // One cell still fits F + E, so this run must climb out of the negative F
+      one_cell = env.packet(VideoQueue + 1, MinLenBytes);
+      settle(env);
+      env.check_registers(0);
+      if (!one_cell.admitted || one_cell.victim_count == 0) fail("the one-cell arrival did not start a run");
 
-    // The block keeps working
-    for (int i = 0; i < 20; i++) begin
-      void'(env.packet(AudioQueue + i % 8, 372));
-      void'(env.packet(16 + i % 8, env.rng.range(MinLenBytes, 1518)));
-      void'(env.packet(VideoQueue + i % 8, env.rng.range(MinLenBytes, 1518)));
-    end
-    settle(env);
-    env.check_registers(0);
-    resume_all(env);
-    env.wait_drained();
-    check_delivery(env);
-    env.check_registers();
-  endtask
+      // The block keeps working
+      for (int i = 0; i < 20; i++) begin
+        void'(env.packet(AudioQueue + i % 8, 372));
+        void'(env.packet(16 + i % 8, env.rng.range(MinLenBytes, 1518)));
+        void'(env.packet(VideoQueue + i % 8, env.rng.range(MinLenBytes, 1518)));
+      end
+      settle(env);
+      env.check_registers(0);
+      resume_all(env);
+      env.wait_drained();
+      check_delivery(env);
+      env.check_registers();
+    endtask
+  endclass
 
   // Audio that reaches its empty queue around the choice of a jumbo of another
   // class, at 100 Mb/s with the port shaper at burst 0
-  task automatic audio_behind_jumbo(utm_env env, int jumbo_queue);
-    localparam int MaxSamples = 8;
-    utm_config cfg;
-    longint serial = (longint'(MaxLenBytes) << 16) / Rate100M;
-    longint limit = serial + 100;
-    longint delay = 0;
-    longint worst = 0;
-    int ahead_offset = -32;
-    int behind_offset = 0;
-    int skew = 0;
-    bit saw_ahead = 0;
-    bit saw_behind = 0;
-    env.watchdog = 100_000 + (MaxSamples + 2) * (serial + 10_000);
-    env.reset();
-    cfg = env.shadow.copy();
-    cfg.port_shaped = 1;
-    cfg.port_rate = Rate100M;
-    cfg.port_burst = 0;
-    cfg.overhead = 20;
-    cfg.lookahead = 0;
-    env.configure(cfg);
-    env.mac.set_rate(Rate100M);
+  class utm_audio_behind_jumbo_test;
+    static task run(utm_env env, int jumbo_queue);
+      localparam int MaxSamples = 8;
+      utm_config cfg;
+      longint serial = (longint'(MaxLenBytes) << 16) / Rate100M;
+      longint limit = serial + 100;
+      longint delay = 0;
+      longint worst = 0;
+      int ahead_offset = -32;
+      int behind_offset = 0;
+      int skew = 0;
+      bit saw_ahead = 0;
+      bit saw_behind = 0;
+      env.watchdog = 100_000 + (MaxSamples + 2) * (serial + 10_000);
+      env.reset();
+      cfg = env.shadow.copy();
+      cfg.port_shaped = 1;
+      cfg.port_rate = Rate100M;
+      cfg.port_burst = 0;
+      cfg.overhead = 20;
+      cfg.lookahead = 0;
+      env.configure(cfg);
+      env.mac.set_rate(Rate100M);
 
-    // A short lead packet empties the port bucket, so the jumbo behind it is
-    // chosen when the bucket is back at zero; the first pair measures when.
-    // Then the audio arrival is bisected between overtaking the jumbo and
-    // waiting for it, down to one cycle. The two simulators land the last beat
-    // a cycle apart, so the push is corrected by the skew last measured.
-    for (int i = -1; i < MaxSamples && behind_offset - ahead_offset > 1 && error_count < error_limit;
-         i++) begin
-      utm_packet lead = env.packet(jumbo_queue, MinLenBytes);
-      utm_packet jumbo = env.packet(jumbo_queue, MaxLenBytes);
-      utm_packet audio;
-      longint latency;
-      int aim = (ahead_offset + behind_offset) / 2;
-      int offset;
-      bit behind;
-      while (!lead.seen) env.cycles(1);
-      if (i < 0) begin
-        while (!jumbo.seen) env.cycles(1);
-        delay = jumbo.t_present - lead.t_present;
-        while (!jumbo.done) env.cycles(1);
+      // A short lead packet empties the port bucket, so the jumbo behind it is
+      // chosen when the bucket is back at zero; the first pair measures when.
+      // Then the audio arrival is bisected between overtaking the jumbo and
+      // waiting for it, down to one cycle. The two simulators land the last beat
+      // a cycle apart, so the push is corrected by the skew last measured.
+      for (int i = -1; i < MaxSamples && behind_offset - ahead_offset > 1 && error_count < error_limit;
+           i++) begin
+        utm_packet lead = env.packet(jumbo_queue, MinLenBytes);
+        utm_packet jumbo = env.packet(jumbo_queue, MaxLenBytes);
+        utm_packet audio;
+        longint latency;
+        int aim = (ahead_offset + behind_offset) / 2;
+        int offset;
+        bit behind;
+        while (!lead.seen) env.cycles(1);
+        if (i < 0) begin
+          while (!jumbo.seen) env.cycles(1);
+          delay = jumbo.t_present - lead.t_present;
+          while (!jumbo.done) env.cycles(1);
+          env.cycles(5000);
+          continue;
+        end
+
+        // Four beats of audio, pushed so that the last lands at the offset
+        while (cycle < lead.t_present + delay + aim - 4 - skew) env.cycles(1);
+        audio = env.packet(AudioQueue + i % 8, MinLenBytes);
+        while (!audio.seen || !jumbo.seen) env.cycles(1);
+        offset = int'(audio.t_last - lead.t_present - delay);
+        skew += offset - aim;
+        latency = audio.t_present - audio.t_last;
+        behind = jumbo.t_present < audio.t_present;
+        if (latency > worst) worst = latency;
+        if (behind && offset < behind_offset) behind_offset = offset;
+        if (!behind && offset > ahead_offset) ahead_offset = offset;
+        if (behind) saw_behind = 1;
+        else saw_ahead = 1;
+        note($sformatf("audio last beat %0d cycles from the jumbo's expected first beat, %s it, latency %0d",
+                       offset, behind ? "behind" : "ahead of", latency));
+        if (latency > limit)
+          fail($sformatf("%s waited %0d cycles, over the target of %0d", audio.describe(), latency, limit));
+        while (!audio.done || !jumbo.done) env.cycles(1);
         env.cycles(5000);
-        continue;
       end
-
-      // Four beats of audio, pushed so that the last lands at the offset
-      while (cycle < lead.t_present + delay + aim - 4 - skew) env.cycles(1);
-      audio = env.packet(AudioQueue + i % 8, MinLenBytes);
-      while (!audio.seen || !jumbo.seen) env.cycles(1);
-      offset = int'(audio.t_last - lead.t_present - delay);
-      skew += offset - aim;
-      latency = audio.t_present - audio.t_last;
-      behind = jumbo.t_present < audio.t_present;
-      if (latency > worst) worst = latency;
-      if (behind && offset < behind_offset) behind_offset = offset;
-      if (!behind && offset > ahead_offset) ahead_offset = offset;
-      if (behind) saw_behind = 1;
-      else saw_ahead = 1;
-      note($sformatf("audio last beat %0d cycles from the jumbo's expected first beat, %s it, latency %0d",
-                     offset, behind ? "behind" : "ahead of", latency));
-      if (latency > limit)
-        fail($sformatf("%s waited %0d cycles, over the target of %0d", audio.describe(), latency, limit));
-      while (!audio.done || !jumbo.done) env.cycles(1);
-      env.cycles(5000);
-    end
-    note($sformatf("audio latency: worst %0d cycles, target %0d, last overtaking offset %0d, first waiting %0d",
-                   worst, limit, ahead_offset, behind_offset));
-    if (!saw_ahead || !saw_behind || behind_offset - ahead_offset != 1)
-      fail("the sweep did not find the cycle in which the audio stops overtaking the jumbo");
-    env.wait_drained();
-    env.check_registers();
-  endtask
+      note($sformatf("audio latency: worst %0d cycles, target %0d, last overtaking offset %0d, first waiting %0d",
+                     worst, limit, ahead_offset, behind_offset));
+      if (!saw_ahead || !saw_behind || behind_offset - ahead_offset != 1)
+        fail("the sweep did not find the cycle in which the audio stops overtaking the jumbo");
+      env.wait_drained();
+      env.check_registers();
+    endtask
+  endclass
 
   // Two queues alone in class 0, with quanta of 9,216 and 64 bytes. The wide
   // queue's bound is then three decisions of its class, so the narrow queue
   // may take at most two in a row while the wide one holds a packet.
-  task automatic queue_bound(utm_env env);
-    localparam int Wide = 0;
-    localparam int Narrow = 1;
-    utm_config cfg;
-    utm_packet sent[$];
-    int run = 0;
-    int longest = 0;
-    env.watchdog = 1_500_000;
-    env.reset();
-    cfg = env.shadow.copy();
-    for (int q = 2; q < 8; q++) cfg.queue_class[q] = 1;
-    cfg.queue_quantum[Wide] = MaxLenBytes;
-    cfg.queue_quantum[Narrow] = MinLenBytes;
-    env.configure(cfg);
+  class utm_queue_bound_test;
+    static task run(utm_env env);
+      localparam int Wide = 0;
+      localparam int Narrow = 1;
+      utm_config cfg;
+      utm_packet sent[$];
+      int run = 0;
+      int longest = 0;
+      env.watchdog = 1_500_000;
+      env.reset();
+      cfg = env.shadow.copy();
+      for (int q = 2; q < 8; q++) cfg.queue_class[q] = 1;
+      cfg.queue_quantum[Wide] = MaxLenBytes;
+      cfg.queue_quantum[Narrow] = MinLenBytes;
+      env.configure(cfg);
 
-    // Both queues fill while class 0 is paused, then drain together
-    for (int round = 0; round < 4; round++) begin
-      env.pause.value = 8'h01;
-      for (int i = 0; i < 8; i++) begin
-        sent.push_back(env.packet(Wide, (i % 2 == 0) ? MaxLenBytes : env.rng.range(MaxLenBytes - 256, MaxLenBytes)));
-        for (int j = 0; j < 6; j++) sent.push_back(env.packet(Narrow, MinLenBytes));
+      // Both queues fill while class 0 is paused, then drain together
+      for (int round = 0; round < 4; round++) begin
+        env.pause.value = 8'h01;
+        for (int i = 0; i < 8; i++) begin
+          sent.push_back(env.packet(Wide, (i % 2 == 0) ? MaxLenBytes : env.rng.range(MaxLenBytes - 256, MaxLenBytes)));
+          for (int j = 0; j < 6; j++) sent.push_back(env.packet(Narrow, MinLenBytes));
+        end
+        settle(env);
+        resume_all(env);
+        env.wait_drained();
       end
-      settle(env);
-      resume_all(env);
-      env.wait_drained();
-    end
-    check_delivery(env);
-    env.check_registers();
+      check_delivery(env);
+      env.check_registers();
 
-    // Narrow packets chosen back to back while a wide packet waited linked
-    sent.sort() with (item.t_present);
-    foreach (sent[i]) begin
-      bit waiting = 0;
-      if (!sent[i].seen) continue;
-      if (sent[i].queue == Wide) begin
-        run = 0;
-        continue;
+      // Narrow packets chosen back to back while a wide packet waited linked
+      sent.sort() with (item.t_present);
+      foreach (sent[i]) begin
+        bit waiting = 0;
+        if (!sent[i].seen) continue;
+        if (sent[i].queue == Wide) begin
+          run = 0;
+          continue;
+        end
+        foreach (sent[j])
+          if (sent[j].queue == Wide && sent[j].seen && sent[j].t_last + LinkMax < sent[i].choose_low &&
+              sent[j].t_present > sent[i].t_present)
+            waiting = 1;
+        run = waiting ? run + 1 : 0;
+        if (run > longest) longest = run;
       end
-      foreach (sent[j])
-        if (sent[j].queue == Wide && sent[j].seen && sent[j].t_last + LinkMax < sent[i].choose_low &&
-            sent[j].t_present > sent[i].t_present)
-          waiting = 1;
-      run = waiting ? run + 1 : 0;
-      if (run > longest) longest = run;
-    end
-    note($sformatf("the narrow queue took at most %0d decisions in a row while the wide queue waited", longest));
-    if (longest > 2) fail($sformatf("the wide queue waited %0d decisions, over its bound of three", longest));
-    if (longest < 2) fail("the wide queue never waited two decisions, so the bound is not reached");
-  endtask
+      note($sformatf("the narrow queue took at most %0d decisions in a row while the wide queue waited", longest));
+      if (longest > 2) fail($sformatf("the wide queue waited %0d decisions, over its bound of three", longest));
+      if (longest < 2) fail("the wide queue never waited two decisions, so the bound is not reached");
+    endtask
+  endclass
 
   // These tests are class methods, because Verilator inlines package tasks into
   // run_test, and one function that holds every test compiles far more slowly
@@ -2650,42 +2708,42 @@ package utm_test_pkg;
   task automatic run_test(utm_env env, string name);
     utm_rule_tests rules = new();
     case (name)
-      "smoke": smoke(env);
-      "random_backpressure": random_backpressure(env);
-      "length_errors": length_errors(env);
-      "full_buffer": full_buffer(env);
-      "one_packet_queues": one_packet_queues(env);
-      "packet_sizes": packet_sizes(env);
-      "reset_traffic": reset_traffic(env);
-      "random_init": random_init(env);
-      "map_rewrite": map_rewrite(env);
-      "pushout": pushout(env);
-      "pushout_tail_arriving": pushout_tail_arriving(env);
-      "pushout_too_large": pushout_too_large(env);
-      "audio_pause_full": audio_pause_full(env);
-      "audio_no_drop_100m": audio_no_drop(env, Rate100M, 0);
-      "audio_no_drop_2g5": audio_no_drop(env, Rate2G5, 2);
-      "audio_no_drop_10g": audio_no_drop(env, Rate10G, 4);
-      "audio_latency_100m": audio_latency(env, Rate100M, 0, 2);
-      "audio_latency_2g5": audio_latency(env, Rate2G5, 2, 8);
-      "audio_latency_10g": audio_latency(env, Rate10G, 4, 16);
-      "video_storm": video_storm(env);
-      "utilization_10g": utilization(env);
-      "dwrr_shares": dwrr_shares(env);
-      "shaper_jumbo": shaper_jumbo(env);
-      "registers": registers(env);
-      "pop_at_pushout": pop_at_pushout(env);
-      "overclaim": overclaim(env);
-      "video_storm_share": video_storm_share(env);
-      "xoff_map_commit": xoff_map_commit(env);
-      "pushout_release_discard": pushout_release_discard(env);
-      "pool_overclaim": pool_overclaim(env);
-      "negative_free_space": negative_free_space(env);
-      "audio_behind_control_100m": audio_behind_jumbo(env, 48);
-      "audio_behind_jumbo_100m": audio_behind_jumbo(env, 0);
-      "map_walk_offsets": map_walk_offsets(env);
-      "map_commit_in_run": map_commit_in_run(env);
-      "queue_bound": queue_bound(env);
+      "smoke": utm_smoke_test::run(env);
+      "random_backpressure": utm_random_backpressure_test::run(env);
+      "length_errors": utm_length_errors_test::run(env);
+      "full_buffer": utm_full_buffer_test::run(env);
+      "one_packet_queues": utm_one_packet_queues_test::run(env);
+      "packet_sizes": utm_packet_sizes_test::run(env);
+      "reset_traffic": utm_reset_traffic_test::run(env);
+      "random_init": utm_random_init_test::run(env);
+      "map_rewrite": utm_map_rewrite_test::run(env);
+      "pushout": utm_pushout_test::run(env);
+      "pushout_tail_arriving": utm_pushout_tail_arriving_test::run(env);
+      "pushout_too_large": utm_pushout_too_large_test::run(env);
+      "audio_pause_full": utm_audio_pause_full_test::run(env);
+      "audio_no_drop_100m": utm_audio_no_drop_test::run(env, Rate100M, 0);
+      "audio_no_drop_2g5": utm_audio_no_drop_test::run(env, Rate2G5, 2);
+      "audio_no_drop_10g": utm_audio_no_drop_test::run(env, Rate10G, 4);
+      "audio_latency_100m": utm_audio_latency_test::run(env, Rate100M, 0, 2);
+      "audio_latency_2g5": utm_audio_latency_test::run(env, Rate2G5, 2, 8);
+      "audio_latency_10g": utm_audio_latency_test::run(env, Rate10G, 4, 16);
+      "video_storm": utm_video_storm_test::run(env);
+      "utilization_10g": utm_utilization_test::run(env);
+      "dwrr_shares": utm_dwrr_shares_test::run(env);
+      "shaper_jumbo": utm_shaper_jumbo_test::run(env);
+      "registers": utm_registers_test::run(env);
+      "pop_at_pushout": utm_pop_at_pushout_test::run(env);
+      "overclaim": utm_overclaim_test::run(env);
+      "video_storm_share": utm_video_storm_share_test::run(env);
+      "xoff_map_commit": utm_xoff_map_commit_test::run(env);
+      "pushout_release_discard": utm_pushout_release_discard_test::run(env);
+      "pool_overclaim": utm_pool_overclaim_test::run(env);
+      "negative_free_space": utm_negative_free_space_test::run(env);
+      "audio_behind_control_100m": utm_audio_behind_jumbo_test::run(env, 48);
+      "audio_behind_jumbo_100m": utm_audio_behind_jumbo_test::run(env, 0);
+      "map_walk_offsets": utm_map_walk_offsets_test::run(env);
+      "map_commit_in_run": utm_map_commit_in_run_test::run(env);
+      "queue_bound": utm_queue_bound_test::run(env);
       "lossless_classes": rules.lossless_classes(env);
       "class_bound": rules.class_bound_test(env);
       "port_timing": rules.port_timing(env);
@@ -2717,24 +2775,6 @@ package utm_test_pkg;
     return (text == "") ? " none" : text;
   endfunction
 
-  // Offsets of one sweep against the ones the specification rules out; every
-  // other offset of the sweep's range must be reached when required is set
-  function automatic void check_offsets(int kind, string what, int excluded[$], bit required);
-    string missing = "";
-    note($sformatf("%s: walk reads at offsets%s", what, walk_summary(kind)));
-    for (int offset = SweepLow; offset <= SweepHigh; offset++) begin
-      bit ruled_out = 0;
-      foreach (excluded[i]) if (excluded[i] == offset) ruled_out = 1;
-      if (ruled_out && walk_count(kind, offset) > 0)
-        fail($sformatf("%s: the walk read the queue at offset %0d, which the specification rules out",
-                       what, offset));
-      if (!ruled_out && walk_count(kind, offset) == 0) missing = {missing, $sformatf(" %0d", offset)};
-    end
-    if (missing == "") return;
-    if (required) fail($sformatf("%s: offsets%s never reached", what, missing));
-    else note($sformatf("%s: offsets%s do not occur, the walk is further away in this design", what, missing));
-  endfunction
-
   // COMMIT of a map that moves queue q to another class. The APB host runs
   // without idle cycles here, so the COMMIT lands a fixed number of cycles
   // after the call.
@@ -2757,116 +2797,6 @@ package utm_test_pkg;
     env.cycles(lead);
   endtask
 
-  // Walk reads swept across the pops of queue q. The MAC takes a 64-byte
-  // packet every seven cycles, so the pops follow the wire. The egress side
-  // of a COMMIT holds the scheduler for a few cycles, so the walk is kept away
-  // from it: a 1,024-byte packet of a paused class is being written when the
-  // COMMIT comes, and the walk waits for its link. Each round starts that
-  // packet one cycle later, so the read lands at every phase of the pops.
-  // Each round starts from reset, so a round that goes wrong leaves the
-  // others intact.
-  task automatic walk_near_pops(utm_env env, int q, int away, int rounds);
-    localparam int BlockQueue = 32;
-    int home = env.shadow.queue_class[q];
-    clear_walk_offsets();
-    for (int i = 0; i < rounds && error_count < error_limit; i++) begin
-      utm_packet block;
-      env.reset();
-      env.mac.set_rate(12 << 16);
-      pause_all(env);
-      for (int j = 0; j < 32; j++) void'(env.packet(q, MinLenBytes));
-      settle(env, 100);
-      env.pause.value = ~8'((1 << home) | (1 << away));
-      env.cycles(20 + i);
-      block = env.packet(BlockQueue, 8 * CellBytes);
-      lead_by(env, block, 8);
-      move_queue(env, q, away);
-      if (walk_read_cycle[q] <= block.t_last)
-        fail($sformatf("the walk read queue %0d before %s was written", q, block.describe()));
-      resume_all(env);
-      env.wait_drained();
-      check_delivery(env);
-      env.check_registers();
-    end
-    env.mac.set_rate(0);
-  endtask
-
-  // Walk reads swept across the link of a packet of queue q, its first beat
-  // placed from eight cycles after the COMMIT is called to seven cycles before.
-  // The egress stays paused and only the last round drains it.
-  task automatic walk_near_links(utm_env env, int q, int away, int rounds);
-    clear_walk_offsets();
-    for (int i = 0; i < rounds && error_count < error_limit; i++) begin
-      utm_packet p;
-      env.reset();
-      if (env.shadow.queue_class[q] > 4) begin
-        utm_config cfg = env.shadow.copy();
-        cfg.queue_class[q] = 0;
-        env.configure(cfg);
-      end
-      pause_all(env);
-      for (int j = 0; j < 4; j++) void'(env.packet(q, MinLenBytes));
-      settle(env, 100);
-      p = env.packet(q, MinLenBytes);
-      lead_by(env, p, i - 8);
-      move_queue(env, q, away);
-      settle(env, 100);
-      env.check_registers(0);
-      if (last_operation[WalkNearLink][q] < p.t_last)
-        fail($sformatf("the walk monitor saw no link of %s", p.describe()));
-      if (i == rounds - 1) begin
-        resume_all(env);
-        env.wait_drained();
-        check_delivery(env);
-        env.check_registers();
-      end
-    end
-  endtask
-
-  // Walk reads swept across the eviction of a packet of queue q by a 64-byte
-  // video arrival, placed as in the link sweep. Classes home and away have no
-  // reserve, so every cell of queue q is evictable, and class 4 reserves most
-  // of the buffer, so a short fill leaves no shared space.
-  task automatic walk_near_unlinks(utm_env env, int q, int home, int away, int rounds);
-    clear_walk_offsets();
-    for (int i = 0; i < rounds && error_count < error_limit; i++) begin
-      utm_config cfg;
-      utm_packet video;
-      env.reset();
-      cfg = env.shadow.copy();
-      cfg.klass[home].reserve = 0;
-      cfg.klass[away].reserve = 0;
-      cfg.klass[4].reserve = 0;
-      cfg.klass[4].reserve = NumCells - 24 - cfg.reserved_total();
-      cfg.queue_class[q] = home;
-      env.configure(cfg);
-      pause_all(env);
-      for (int j = 0; j < 16; j++) void'(env.packet(q, MinLenBytes));
-      settle(env, 100);
-
-      // The first 32 video cells come from the video reserve
-      do begin
-        while (free_now(env) > 0) void'(env.packet(VideoQueue + env.rng.range(0, 7), MinLenBytes));
-        settle(env, 50);
-      end while (free_now(env) > 0 && error_count < error_limit);
-      video = env.packet(VideoQueue + i % 8, MinLenBytes);
-      lead_by(env, video, i - 8);
-      move_queue(env, q, away);
-      settle(env, 100);
-      env.check_registers(0);
-      if (last_operation[WalkNearUnlink][q] < video.t_first)
-        fail($sformatf("the walk monitor saw no eviction from queue %0d by %s", q, video.describe()));
-      if (!video.admitted || video.victim_count != 1)
-        fail($sformatf("%s does not evict exactly one packet in the model", video.describe()));
-      if (i == rounds - 1) begin
-        resume_all(env);
-        env.wait_drained();
-        check_delivery(env);
-        env.check_registers();
-      end
-    end
-  endtask
-
   // A map COMMIT whose walk reads the remapped queue at each offset from -2
   // to +3 cycles of a pop of that queue, and near links and evictions of it.
   // Every round ends with every class occupancy, the total, the counters and
@@ -2881,65 +2811,197 @@ package utm_test_pkg;
   // cycle after the read of queue 63, the last one. Those sweeps check that
   // none comes there and report the offsets that the design's start and end
   // of the walk leave.
-  task automatic map_walk_offsets(utm_env env);
-    env.watchdog = 3_000_000;
-    env.apb.idle_max = 0;
-    walk_near_pops(env, 9, 3, 16);
-    check_offsets(WalkNearPop, "pops of queue 9", '{0, 1}, 1);
-    walk_near_pops(env, 0, 2, 16);
-    check_offsets(WalkNearPop, "pops of queue 0", '{0, 1}, 1);
-    walk_near_links(env, 0, 1, 16);
-    check_offsets(WalkNearLink, "links of queue 0", '{-2, -1, 0}, 0);
-    walk_near_links(env, 63, 1, 16);
-    check_offsets(WalkNearLink, "links of queue 63", '{-1, 0, 1, 2, 3}, 0);
-    walk_near_unlinks(env, 0, 0, 1, 16);
-    check_offsets(WalkNearUnlink, "evictions from queue 0", '{-2, -1, 0}, 0);
-    walk_near_unlinks(env, 63, 0, 1, 16);
-    check_offsets(WalkNearUnlink, "evictions from queue 63", '{-1, 0, 1, 2, 3}, 0);
-  endtask
+  class utm_map_walk_offsets_test;
+    // Walk reads swept across the pops of queue q. The MAC takes a 64-byte
+    // packet every seven cycles, so the pops follow the wire. The egress side
+    // of a COMMIT holds the scheduler for a few cycles, so the walk is kept away
+    // from it: a 1,024-byte packet of a paused class is being written when the
+    // COMMIT comes, and the walk waits for its link. Each round starts that
+    // packet one cycle later, so the read lands at every phase of the pops.
+    // Each round starts from reset, so a round that goes wrong leaves the
+    // others intact.
+    static task walk_near_pops(utm_env env, int q, int away, int rounds);
+      localparam int BlockQueue = 32;
+      int home = env.shadow.queue_class[q];
+      clear_walk_offsets();
+      for (int i = 0; i < rounds && error_count < error_limit; i++) begin
+        utm_packet block;
+        env.reset();
+        env.mac.set_rate(12 << 16);
+        pause_all(env);
+        for (int j = 0; j < 32; j++) void'(env.packet(q, MinLenBytes));
+        settle(env, 100);
+        env.pause.value = ~8'((1 << home) | (1 << away));
+        env.cycles(20 + i);
+        block = env.packet(BlockQueue, 8 * CellBytes);
+        lead_by(env, block, 8);
+        move_queue(env, q, away);
+        if (walk_read_cycle[q] <= block.t_last)
+          fail($sformatf("the walk read queue %0d before %s was written", q, block.describe()));
+        resume_all(env);
+        env.wait_drained();
+        check_delivery(env);
+        env.check_registers();
+      end
+      env.mac.set_rate(0);
+    endtask
+
+    // Walk reads swept across the link of a packet of queue q, its first beat
+    // placed from eight cycles after the COMMIT is called to seven cycles before.
+    // The egress stays paused and only the last round drains it.
+    static task walk_near_links(utm_env env, int q, int away, int rounds);
+      clear_walk_offsets();
+      for (int i = 0; i < rounds && error_count < error_limit; i++) begin
+        utm_packet p;
+        env.reset();
+        if (env.shadow.queue_class[q] > 4) begin
+          utm_config cfg = env.shadow.copy();
+          cfg.queue_class[q] = 0;
+          env.configure(cfg);
+        end
+        pause_all(env);
+        for (int j = 0; j < 4; j++) void'(env.packet(q, MinLenBytes));
+        settle(env, 100);
+        p = env.packet(q, MinLenBytes);
+        lead_by(env, p, i - 8);
+        move_queue(env, q, away);
+        settle(env, 100);
+        env.check_registers(0);
+        if (last_operation[WalkNearLink][q] < p.t_last)
+          fail($sformatf("the walk monitor saw no link of %s", p.describe()));
+        if (i == rounds - 1) begin
+          resume_all(env);
+          env.wait_drained();
+          check_delivery(env);
+          env.check_registers();
+        end
+      end
+    endtask
+
+    // Walk reads swept across the eviction of a packet of queue q by a 64-byte
+    // video arrival, placed as in the link sweep. Classes home and away have no
+    // reserve, so every cell of queue q is evictable, and class 4 reserves most
+    // of the buffer, so a short fill leaves no shared space.
+    static task walk_near_unlinks(utm_env env, int q, int home, int away, int rounds);
+      clear_walk_offsets();
+      for (int i = 0; i < rounds && error_count < error_limit; i++) begin
+        utm_config cfg;
+        utm_packet video;
+        env.reset();
+        cfg = env.shadow.copy();
+        cfg.klass[home].reserve = 0;
+        cfg.klass[away].reserve = 0;
+        cfg.klass[4].reserve = 0;
+        cfg.klass[4].reserve = NumCells - 24 - cfg.reserved_total();
+        cfg.queue_class[q] = home;
+        env.configure(cfg);
+        pause_all(env);
+        for (int j = 0; j < 16; j++) void'(env.packet(q, MinLenBytes));
+        settle(env, 100);
+
+        // The first 32 video cells come from the video reserve
+        do begin
+          while (free_now(env) > 0) void'(env.packet(VideoQueue + env.rng.range(0, 7), MinLenBytes));
+          settle(env, 50);
+        end while (free_now(env) > 0 && error_count < error_limit);
+        video = env.packet(VideoQueue + i % 8, MinLenBytes);
+        lead_by(env, video, i - 8);
+        move_queue(env, q, away);
+        settle(env, 100);
+        env.check_registers(0);
+        if (last_operation[WalkNearUnlink][q] < video.t_first)
+          fail($sformatf("the walk monitor saw no eviction from queue %0d by %s", q, video.describe()));
+        if (!video.admitted || video.victim_count != 1)
+          fail($sformatf("%s does not evict exactly one packet in the model", video.describe()));
+        if (i == rounds - 1) begin
+          resume_all(env);
+          env.wait_drained();
+          check_delivery(env);
+          env.check_registers();
+        end
+      end
+    endtask
+
+    // Offsets of one sweep against the ones the specification rules out; every
+    // other offset of the sweep's range must be reached when required is set
+    static function void check_offsets(int kind, string what, int excluded[$], bit required);
+      string missing = "";
+      note($sformatf("%s: walk reads at offsets%s", what, walk_summary(kind)));
+      for (int offset = SweepLow; offset <= SweepHigh; offset++) begin
+        bit ruled_out = 0;
+        foreach (excluded[i]) if (excluded[i] == offset) ruled_out = 1;
+        if (ruled_out && walk_count(kind, offset) > 0)
+          fail($sformatf("%s: the walk read the queue at offset %0d, which the specification rules out",
+                         what, offset));
+        if (!ruled_out && walk_count(kind, offset) == 0) missing = {missing, $sformatf(" %0d", offset)};
+      end
+      if (missing == "") return;
+      if (required) fail($sformatf("%s: offsets%s never reached", what, missing));
+      else note($sformatf("%s: offsets%s do not occur, the walk is further away in this design", what, missing));
+    endfunction
+
+    static task run(utm_env env);
+      env.watchdog = 3_000_000;
+      env.apb.idle_max = 0;
+      walk_near_pops(env, 9, 3, 16);
+      check_offsets(WalkNearPop, "pops of queue 9", '{0, 1}, 1);
+      walk_near_pops(env, 0, 2, 16);
+      check_offsets(WalkNearPop, "pops of queue 0", '{0, 1}, 1);
+      walk_near_links(env, 0, 1, 16);
+      check_offsets(WalkNearLink, "links of queue 0", '{-2, -1, 0}, 0);
+      walk_near_links(env, 63, 1, 16);
+      check_offsets(WalkNearLink, "links of queue 63", '{-1, 0, 1, 2, 3}, 0);
+      walk_near_unlinks(env, 0, 0, 1, 16);
+      check_offsets(WalkNearUnlink, "evictions from queue 0", '{-2, -1, 0}, 0);
+      walk_near_unlinks(env, 63, 0, 1, 16);
+      check_offsets(WalkNearUnlink, "evictions from queue 63", '{-1, 0, 1, 2, 3}, 0);
+    endtask
+  endclass
 
   // A map COMMIT while a pushout run evicts, with a packet of the remapped
   // queue waiting to link behind the run. The walk must wait for the run and
   // the link, so the run ends and no cell is charged to a class twice.
-  task automatic map_commit_in_run(utm_env env);
-    localparam int Rounds = 8;
-    utm_config cfg;
-    int reached = 0;
-    env.watchdog = 1_500_000;
-    env.reset();
-    env.apb.idle_max = 0;
+  class utm_map_commit_in_run_test;
+    static task run(utm_env env);
+      localparam int Rounds = 8;
+      utm_config cfg;
+      int reached = 0;
+      env.watchdog = 1_500_000;
+      env.reset();
+      env.apb.idle_max = 0;
 
-    // Class 0 takes all 700 cells of the fill, enough victims for every run
-    cfg = env.shadow.copy();
-    cfg.klass[0].alpha = AlphaMax;
-    env.configure(cfg);
-    pause_all(env);
-    fill_for_pushout(env, MinLenBytes);
-    env.check_registers(0);
-
-    // Each COMMIT lands after the latest cycle at which the model may place
-    // the video's decision, 64 cycles after its first beat, so the model
-    // decides it under the old map alone, and well before its 72-victim run ends
-    for (int i = 0; i < Rounds && error_count < error_limit; i++) begin
-      int q = 8 + i;
-      utm_packet lower = env.packet(q, 4 * CellBytes);
-      utm_packet video = env.packet(VideoQueue + i % 8, MaxLenBytes);
-      lead_by(env, video, 62 + 9 * i);
-      move_queue(env, q, (i % 2) ? 6 : 0);
-      if (commit_in_run && commit_link_queue == q) reached++;
-      note($sformatf("COMMIT %0d cycles after the video's first beat: %s, %s", commit_cycle - video.t_first,
-                     commit_in_run ? "in its run" : "outside a run",
-                     (commit_link_queue == q) ? "link of the remapped queue waiting" : "no link waiting"));
-      settle(env, 100);
+      // Class 0 takes all 700 cells of the fill, enough victims for every run
+      cfg = env.shadow.copy();
+      cfg.klass[0].alpha = AlphaMax;
+      env.configure(cfg);
+      pause_all(env);
+      fill_for_pushout(env, MinLenBytes);
       env.check_registers(0);
-      if (!lower.admitted || !video.admitted || video.victim_count == 0)
-        fail($sformatf("the model did not admit %s and %s with a run", lower.describe(), video.describe()));
-    end
-    if (reached == 0) fail("no COMMIT came while a run evicted and a link of the remapped queue waited");
-    resume_all(env);
-    env.wait_drained();
-    check_delivery(env);
-    env.check_registers();
-  endtask
+
+      // Each COMMIT lands after the latest cycle at which the model may place
+      // the video's decision, 64 cycles after its first beat, so the model
+      // decides it under the old map alone, and well before its 72-victim run ends
+      for (int i = 0; i < Rounds && error_count < error_limit; i++) begin
+        int q = 8 + i;
+        utm_packet lower = env.packet(q, 4 * CellBytes);
+        utm_packet video = env.packet(VideoQueue + i % 8, MaxLenBytes);
+        lead_by(env, video, 62 + 9 * i);
+        move_queue(env, q, (i % 2) ? 6 : 0);
+        if (commit_in_run && commit_link_queue == q) reached++;
+        note($sformatf("COMMIT %0d cycles after the video's first beat: %s, %s", commit_cycle - video.t_first,
+                       commit_in_run ? "in its run" : "outside a run",
+                       (commit_link_queue == q) ? "link of the remapped queue waiting" : "no link waiting"));
+        settle(env, 100);
+        env.check_registers(0);
+        if (!lower.admitted || !video.admitted || video.victim_count == 0)
+          fail($sformatf("the model did not admit %s and %s with a run", lower.describe(), video.describe()));
+      end
+      if (reached == 0) fail("no COMMIT came while a run evicted and a link of the remapped queue waited");
+      resume_all(env);
+      env.wait_drained();
+      check_delivery(env);
+      env.check_registers();
+    endtask
+  endclass
 
 endpackage
