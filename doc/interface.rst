@@ -359,6 +359,10 @@ cycle is free within the stated window.
    Link of an admitted packet                           Some cycle after its last beat is accepted. It is in
                                                         the queue no later than 24 cycles after that beat
                                                         when no link waits on a run and the egress idles.
+                                                        When its decision waits for a COMMIT, the limit
+                                                        under the same conditions is ``NumQueues + 18``
+                                                        cycles (82 at full size), and each further COMMIT
+                                                        that holds the decision adds ``NumQueues + 9``.
    Release of a packet that left                        Its cells return between the cycle it is chosen and
                                                         2 cycles after its last beat is accepted at the
                                                         egress, and its credit reaches ``O_k`` and ``I_k`` one
