@@ -10,6 +10,9 @@ ELAB = gatesyn lint --rules chip --no-latches \
 # Test runner, on the simulator and Verilator
 TEST_RUNNER = python3 tools/run_tests.py
 
+# One simulator is enough to kill a mutant, and a Verilator build of each copy takes minutes
+MUTANT_SIMULATOR := poppy
+
 # Slow corner of the platform, RVT cells, macros last
 PLATFORM_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS = $(addprefix $(PLATFORM_LIBS)/, \
