@@ -54,7 +54,7 @@ coverage:
 
 # Planted faults of the units in dv/mutants/joined.list, each on its own copy of rtl/
 mutants:
-	python3 dv/mutants/run.py -j $(JOBS) --joined --build $(BUILD)/mutants
+	python3 dv/mutants/run.py -j $(JOBS) --joined --simulators $(MUTANT_SIMULATOR) --build $(BUILD)/mutants
 
 # Proofs at the formal size
 include dv/formal/formal.mk

@@ -123,8 +123,8 @@ def main():
     parser.add_argument("--waivers", default="dv/mutants/waivers.list")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("-j", "--jobs", type=int, default=8, help="mutants run at once")
-    # One simulator is enough to kill, and a Verilator build of each copy takes minutes
-    parser.add_argument("--simulators", default="poppy", help="passed to the test runner")
+    parser.add_argument("--simulators", required=True,
+                        help="passed to the test runner, the one that make mutants names")
     parser.add_argument("--update", action="store_true",
                         help="write the outcomes into the table, and drop rows that no longer build "
                              "or whose line is gone")
@@ -186,9 +186,17 @@ def main():
         print(f"{len(moves)} rows relocated in {args.table}")
         return 0
 
-    # Every test first passes on an unchanged copy
-    live = [row for row in chosen if row["id"] not in outcomes]
-    tests = sorted({row["test"] for row in live if not row["test"].endswith(".eqy")})
+    # Every test first passes on an unchanged copy. The longest runs start first:
+    # the proofs, then the tests in the order of the test list, which puts the
+    # longest first.
+    listed = [line.split()[0] for line in (ROOT / "dv" / "tests.list").read_text().splitlines()
+              if line.split("#", 1)[0].strip()]
+
+    def rank(test):
+        return -1 if test.endswith(".eqy") else listed.index(test) if test in listed else len(listed)
+
+    live = sorted((row for row in chosen if row["id"] not in outcomes), key=lambda row: rank(row["test"]))
+    tests = sorted({row["test"] for row in live if not row["test"].endswith(".eqy")}, key=rank)
     with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         clean = dict(zip(tests, pool.map(lambda test: baseline(test, build, options), tests)))
         runnable = [row for row in live if clean.get(row["test"], "passed") == "passed"]
