@@ -507,8 +507,12 @@ package utm_test_pkg;
         end
         for (int i = 0; i < 100; i++) void'(env.packet(env.rng.range(40, 47), mixed_length(env)));
       end
+      // At 100 Mb/s the audio queue takes far longer than the window to drain
+      // to XON, so the run ends once the source holds only paused audio
       end_cycle = cycle + ((rate < Rate2G5) ? 400_000 : 300_000);
-      while (cycle < end_cycle && !env.ingress.idle()) env.cycles(100);
+      while (cycle < end_cycle && !env.ingress.idle() &&
+             !(rate < Rate2G5 && env.ingress.current == null && env.all_blocked()))
+        env.cycles(100);
       env.ingress.waiting.delete();
       while (env.ingress.current != null) env.cycles(1);
       pause_all(env);
@@ -760,6 +764,10 @@ package utm_test_pkg;
       cfg.klass[2].burst = MaxLenBytes;
       for (int k = 0; k < 5; k++) cfg.klass[k].quantum = 1500;
       env.configure(cfg);
+
+      // The port runs at 10 Gb/s, the highest port rate, where the other
+      // classes stay backlogged with a sixth of the packets of an unpaced port
+      env.mac.set_rate(Rate10G);
       shaped = '{16, 17};
       others = '{1, 9, 25};
       fork
@@ -783,6 +791,7 @@ package utm_test_pkg;
       if (env.model.class_bytes[0] + env.model.class_bytes[1] + env.model.class_bytes[3] == 0)
         fail("the other classes sent nothing");
       wait fork;
+      env.mac.set_rate(0);
       cfg.klass[2].shaped = 0;
       env.configure(cfg);
       env.wait_drained();
@@ -1308,6 +1317,26 @@ package utm_test_pkg;
   // Audio that reaches its empty queue around the choice of a jumbo of another
   // class, at 100 Mb/s with the port shaper at burst 0
   class utm_audio_behind_jumbo_test;
+    // The MAC takes the rest unpaced, and the port shaper is switched off,
+    // which holds its bucket at the burst of zero
+    static task release_port(utm_env env, utm_config cfg);
+      env.mac.set_rate(0);
+      cfg.port_shaped = 0;
+      env.configure(cfg);
+    endtask
+
+    // Once a pair is measured, its packets leave at once and the shaper is
+    // switched on again. The next pair then starts as it would after the
+    // jumbo had left at 100 Mb/s, about 330,000 cycles later.
+    static task restart_pair(utm_env env, utm_config cfg, utm_packet first, utm_packet second);
+      if (cfg.port_shaped) release_port(env, cfg);
+      while (!first.done || !second.done) env.cycles(1);
+      env.cycles(100);
+      cfg.port_shaped = 1;
+      env.configure(cfg);
+      env.mac.set_rate(Rate100M);
+    endtask
+
     static task run(utm_env env, int jumbo_queue);
       localparam int MaxSamples = 8;
       utm_config cfg;
@@ -1320,6 +1349,7 @@ package utm_test_pkg;
       int skew = 0;
       bit saw_ahead = 0;
       bit saw_behind = 0;
+      bit measured = 0;
       env.watchdog = 100_000 + (MaxSamples + 2) * (serial + 10_000);
       env.reset();
       cfg = env.shadow.copy();
@@ -1336,48 +1366,61 @@ package utm_test_pkg;
       // Then the audio arrival is bisected between overtaking the jumbo and
       // waiting for it, down to one cycle. The two simulators land the last beat
       // a cycle apart, so the push is corrected by the skew last measured.
-      for (int i = -1; i < MaxSamples && behind_offset - ahead_offset > 1 && error_count < error_limit;
-           i++) begin
+      //
+      // A probe that waits is told by the jumbo showing first, and the port is
+      // then released. The first waiting offset, the longest wait of the
+      // sweep, is then measured again with the port shaped.
+      for (int i = -1; i < MaxSamples + 2 && !measured && error_count < error_limit; i++) begin
         utm_packet lead = env.packet(jumbo_queue, MinLenBytes);
         utm_packet jumbo = env.packet(jumbo_queue, MaxLenBytes);
         utm_packet audio;
         longint latency;
-        int aim = (ahead_offset + behind_offset) / 2;
+        bit last_pair = behind_offset - ahead_offset <= 1;
+        int aim = last_pair ? behind_offset : (ahead_offset + behind_offset) / 2;
         int offset;
         bit behind;
+        bit paced;
         while (!lead.seen) env.cycles(1);
         if (i < 0) begin
           while (!jumbo.seen) env.cycles(1);
           delay = jumbo.t_present - lead.t_present;
-          while (!jumbo.done) env.cycles(1);
-          env.cycles(5000);
+          restart_pair(env, cfg, jumbo, jumbo);
           continue;
         end
 
         // Four beats of audio, pushed so that the last lands at the offset
         while (cycle < lead.t_present + delay + aim - 4 - skew) env.cycles(1);
         audio = env.packet(AudioQueue + i % 8, MinLenBytes);
+        while (!audio.seen && !jumbo.seen) env.cycles(1);
+        paced = last_pair || audio.seen;
+        if (!paced) release_port(env, cfg);
         while (!audio.seen || !jumbo.seen) env.cycles(1);
         offset = int'(audio.t_last - lead.t_present - delay);
         skew += offset - aim;
         latency = audio.t_present - audio.t_last;
         behind = jumbo.t_present < audio.t_present;
-        if (latency > worst) worst = latency;
         if (behind && offset < behind_offset) behind_offset = offset;
         if (!behind && offset > ahead_offset) ahead_offset = offset;
         if (behind) saw_behind = 1;
         else saw_ahead = 1;
-        note($sformatf("audio last beat %0d cycles from the jumbo's expected first beat, %s it, latency %0d",
-                       offset, behind ? "behind" : "ahead of", latency));
-        if (latency > limit)
-          fail($sformatf("%s waited %0d cycles, over the target of %0d", audio.describe(), latency, limit));
-        while (!audio.done || !jumbo.done) env.cycles(1);
-        env.cycles(5000);
+        if (last_pair && behind && offset == behind_offset) measured = 1;
+        if (paced) begin
+          note($sformatf("audio last beat %0d cycles from the jumbo's expected first beat, %s it, latency %0d",
+                         offset, behind ? "behind" : "ahead of", latency));
+          if (latency > worst) worst = latency;
+          if (latency > limit)
+            fail($sformatf("%s waited %0d cycles, over the target of %0d", audio.describe(), latency, limit));
+        end else begin
+          note($sformatf("audio last beat %0d cycles from the jumbo's expected first beat, behind it", offset));
+        end
+        restart_pair(env, cfg, audio, jumbo);
       end
       note($sformatf("audio latency: worst %0d cycles, target %0d, last overtaking offset %0d, first waiting %0d",
                      worst, limit, ahead_offset, behind_offset));
       if (!saw_ahead || !saw_behind || behind_offset - ahead_offset != 1)
         fail("the sweep did not find the cycle in which the audio stops overtaking the jumbo");
+      else if (!measured)
+        fail($sformatf("no audio waited behind a paced jumbo from offset %0d", behind_offset));
       env.wait_drained();
       env.check_registers();
     endtask
