@@ -31,6 +31,7 @@ PNR_LOGS = $(PNR_WORK)/logs/asap7/$(TOP)/base
 PNR_ROUTED = $(PNR_RESULTS)/6_final.v
 PNR_FLOW_VARIABLES = \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+  DESIGN_NAME=$(TOP) \
   WORK_HOME=$(abspath $(PNR_WORK)) \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
   OPENROAD_EXE=$$(command -v laypnr) \
@@ -46,7 +47,7 @@ cd $(PNR_WORK) && TMPDIR=/tmp MAKEFLAGS= MAKELEVEL= \
 endef
 
 # Sign-off figures from the flow's reports
-PNR_SUMMARY = python3 tools/pnr_report.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
+PNR_SUMMARY = python3 tools/pnr_report.py --top $(TOP) --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
   --synthesis $(PNR_SYNTH_OUT) --out $(PNR_BUILD)/summary.txt
 
 # Equivalence of the routed netlist with the RTL at the layout size. The

@@ -69,16 +69,17 @@ def route_violations(reports, logs):
     return count
 
 
-def synthesis_figures(synthesis):
+def synthesis_figures(synthesis, top):
     cells = parse_line(read(synthesis / "cells.txt"), rf"^\s*(\d+)\s+{NUMBER}\s+cells$",
                        "synthesized cells")[0]
-    netlist = read(synthesis / "utm_top.v")
+    netlist = read(synthesis / f"{top}.v")
     macros = len(re.findall(r"^\s*fakeregfile_\w+\s", netlist, re.M))
     return int(cells), macros
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--top", default="utm_top")
     parser.add_argument("--reports", type=Path, required=True)
     parser.add_argument("--logs", type=Path, required=True)
     parser.add_argument("--synthesis", type=Path, required=True)
@@ -88,7 +89,7 @@ def main():
     try:
         figures = signoff_figures(args.reports)
         drc = route_violations(args.reports, args.logs)
-        synthesized_cells, synthesized_macros = synthesis_figures(args.synthesis)
+        synthesized_cells, synthesized_macros = synthesis_figures(args.synthesis, args.top)
     except (Missing, ValueError, json.JSONDecodeError) as error:
         print(f"pnr: {error}")
         return 1
