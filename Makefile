@@ -76,7 +76,7 @@ DEFINES_layout := $(LAYOUT_DEFINES)
 
 include tools/pnr.mk
 
-.PHONY: pnr equiv gate
+.PHONY: pnr pnr-buffer equiv gate
 
 $(PNR_NETLIST): $(wildcard rtl/*.sv rtl/*.f rtl/macro/*.sv) $(SDC)
 	$(PNR_SYNTH)
@@ -86,6 +86,10 @@ $(PNR_ROUTED): $(PNR_NETLIST) $(wildcard syn/*)
 
 pnr: $(PNR_ROUTED)
 	$(PNR_SUMMARY)
+
+# The data buffer alone at full size, from the same config and constraints
+pnr-buffer:
+	$(MAKE) pnr TOP=utm_data_buf SDC=$(SDC) PNR_BUILD=$(BUILD)/pnr-buffer LAYOUT_DEFINES=
 
 equiv:
 	$(EQUIV)
