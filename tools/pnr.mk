@@ -83,7 +83,7 @@ cp -r $(PNR_SYNTH_OUT)/stages $(EQUIV_OUT)/in/stages
 { $(EQUIV_JOB); } > $(EQUIV_OUT)/job.yaml
 cd $(EQUIV_OUT) && eqcheck --config job.yaml > eqcheck.log 2>&1; code=$$?; tail -n 5 eqcheck.log; \
   case $$code in \
-    0) echo "equiv: the routed netlist equals the RTL at the layout size";; \
+    0) echo "equiv: the routed netlist of $(TOP) equals its RTL";; \
     1) echo "equiv: not equivalent, see $(EQUIV_OUT)/eqcheck.log"; exit 1;; \
     2) echo "equiv: no answer within $(EQUIV_WALL) s, which is no pass"; exit 1;; \
     *) echo "equiv: the checker could not run (exit $$code), see $(EQUIV_OUT)/eqcheck.log"; exit 1;; \
