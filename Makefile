@@ -76,7 +76,7 @@ DEFINES_layout := $(LAYOUT_DEFINES)
 
 include tools/pnr.mk
 
-.PHONY: pnr pnr-buffer equiv gate
+.PHONY: pnr pnr-buffer equiv equiv-buffer gate
 
 $(PNR_NETLIST): $(wildcard rtl/*.sv rtl/*.f rtl/macro/*.sv) $(SDC)
 	$(PNR_SYNTH)
@@ -93,6 +93,9 @@ pnr-buffer:
 
 equiv:
 	$(EQUIV)
+
+equiv-buffer:
+	$(MAKE) equiv TOP=utm_data_buf SDC=$(SDC) PNR_BUILD=$(BUILD)/pnr-buffer LAYOUT_DEFINES=
 
 $(GATE_NETLIST): $(wildcard rtl/*.sv rtl/*.f rtl/macro/*.sv) $(SDC)
 	$(GATE_SYNTH)
