@@ -1,8 +1,7 @@
-// One-write one-read RAM with a bit mask and a one-cycle synchronous read
-//
-// Arrays up to FlopLimit bits are flops. Larger ones are tiled from the
-// platform's 128 x 64 two-port register file. A read of the address written
-// in the same cycle returns undefined data, and no unit may use it.
+// One-write one-read RAM with a bit mask and data one cycle after the read.
+// Arrays up to FlopLimit bits are flops, and larger ones are tiled from the
+// platform's 128 x 64 two-port register file. A read of a word written in the
+// same cycle returns unknown data, and no unit may use it.
 module utm_ram_1r1w #(
     parameter int unsigned Depth = 128,
     parameter int unsigned Width = 64,
