@@ -1,14 +1,13 @@
-// Egress reader and AXI4-Stream master
-//
-// We read one beat per cycle from the data buffer into a short output FIFO,
-// and read the next cell's link at the first beat of every cell, so the next
-// cell is known seven beats before it is needed. Reads stall only while the
-// FIFO is full, so once a packet's first beat reaches the port the rest
-// follows one per cycle whatever TREADY does. The next packet is requested
-// when the beats not yet accepted fall to the lookahead.
+// Dequeue reads each chosen packet from the data buffer, one beat a cycle, into
+// a short output FIFO that drives the AXI4-Stream master. The next cell's link
+// is read at the first beat of every cell, seven beats before it is needed.
+// Reads stall only while the FIFO and the reads in flight would fill it, so once
+// a first beat is out the rest follow one per cycle whatever TREADY does.
 module utm_deq
   import utm_pkg::*;
-(
+#(
+    parameter int unsigned ReadLatency = 4
+) (
     input  logic                                    clk,
     input  logic                                    rst_n,
            utm_next_if.deq                          next,
@@ -26,7 +25,10 @@ module utm_deq
     output logic                 [OutUserWidth-1:0] m_axis_tuser
 );
 
-  localparam int unsigned OutDepth = 4;
+  // ReadLatency + 2 keeps a packet gapless when the FIFO restarts full. We round
+  // it up to a power of two, so no FIFO index can pass the end of its entries.
+  localparam int unsigned OutDepth = 2 ** $clog2(ReadLatency + 2);
+  localparam int unsigned FlightWidth = $clog2(ReadLatency + 1);
   localparam int unsigned OutLevelWidth = $clog2(OutDepth + 1);
   localparam int unsigned ReleaseDepth = 2;
   localparam int unsigned UnsentWidth = PktBeatsWidth + 2;
@@ -77,6 +79,9 @@ module utm_deq
   logic issue;
   logic final_beat;
   beat_info_t issue_info;
+  logic [ReadLatency-1:0] read_stage;
+  beat_info_t read_stage_info[ReadLatency];
+  logic [FlightWidth-1:0] reads_in_flight;
   logic read_pending;
   beat_info_t read_info;
 
@@ -109,7 +114,7 @@ module utm_deq
   assign source_beats_after = beats_t'((source.length - 1'b1) >> OffsetWidth);
 
   // Beat reads
-  assign room = (32'(out_count) + 32'(read_pending)) < OutDepth;
+  assign room = (32'(out_count) + 32'(reads_in_flight)) < OutDepth;
   assign start = !active && source_valid && room;
   assign issue = active ? room : start;
   assign final_beat = active ? (beats_left == beats_t'(1)) : (source.length <= len_t'(BeatBytes));
@@ -144,15 +149,11 @@ module utm_deq
       next_cell    <= '0;
       last_keep    <= '0;
       user         <= '0;
-      read_pending <= 1'b0;
-      read_info    <= '0;
     end else begin
       link_pending <= linkrd.rd_valid;
       if (link_pending) begin
         next_cell <= linkrd.rd_next;
       end
-      read_pending <= issue;
-      read_info    <= issue_info;
       if (start) begin
         active     <= !final_beat;
         read_cell  <= source.first;
@@ -170,6 +171,27 @@ module utm_deq
       end
     end
   end
+
+  // Reads in flight through the data buffer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_stage      <= '0;
+      reads_in_flight <= '0;
+    end else begin
+      read_stage      <= {read_stage[ReadLatency-2:0], issue};
+      reads_in_flight <= reads_in_flight + FlightWidth'(issue) - FlightWidth'(read_pending);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_stage_info[0] <= issue_info;
+    for (int stage = 1; stage < ReadLatency; stage++) begin
+      read_stage_info[stage] <= read_stage_info[stage-1];
+    end
+  end
+
+  assign read_pending = read_stage[ReadLatency-1];
+  assign read_info = read_stage_info[ReadLatency-1];
 
   // Packet handed over while the reader is busy
   always_ff @(posedge clk) begin

@@ -23,6 +23,7 @@ utm_unlink_if.sv
 // Shared blocks
 utm_ram_1r1w.sv
 utm_sync_fifo.sv
+utm_data_buf.sv
 
 // Units, each unit's own sub-modules ahead of it
 utm_ingress.sv

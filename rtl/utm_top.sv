@@ -44,6 +44,9 @@ module utm_top
     output logic        irq
 );
 
+  // Cycles from a data buffer read to its data
+  localparam int unsigned DataReadLatency = 4;
+
   // Unit links
   utm_adm_if adm ();
   utm_cell_if cells ();
@@ -146,7 +149,9 @@ module utm_top
 
   assign m_axis_tlast = m_axis_tvalid && deq_tlast;
 
-  utm_deq u_deq (
+  utm_deq #(
+      .ReadLatency(DataReadLatency)
+  ) u_deq (
       .clk           (clk),
       .rst_n         (rst_n),
       .next          (next.deq),
@@ -187,15 +192,12 @@ module utm_top
   );
 
   // Data buffer, written by the ingress and read by dequeue
-  utm_ram_1r1w #(
-      .Depth(NumCells * BeatsPerCell),
-      .Width(DataWidth)
-  ) u_data_ram (
+  utm_data_buf u_data_buf (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (data_wr.en),
       .wr_addr(data_wr.addr),
       .wr_data(data_wr.data),
-      .wr_mask({DataWidth{1'b1}}),
       .rd_en  (data_rd.en),
       .rd_addr(data_rd.addr),
       .rd_data(data_rd.data)

@@ -2,9 +2,11 @@
 module utm_deq_sva
   import utm_pkg::*;
 #(
-    parameter int unsigned OutDepth = 4,
+    parameter int unsigned OutDepth = 8,
+    parameter int unsigned ReadLatency = 4,
     parameter int unsigned ReleaseDepth = 3,
     localparam int unsigned OutLevelWidth = $clog2(OutDepth + 1),
+    localparam int unsigned FlightWidth = $clog2(ReadLatency + 1),
     localparam int unsigned ReleaseLevelWidth = $clog2(ReleaseDepth + 1)
 ) (
     input logic                          clk,
@@ -31,6 +33,7 @@ module utm_deq_sva
     input logic                          out_pop,
     input logic                          out_valid,
     input logic  [    OutLevelWidth-1:0] out_count,
+    input logic  [      FlightWidth-1:0] reads_in_flight,
     input logic                          release_push,
     input logic                          release_pop,
     input logic                          release_valid,
@@ -59,6 +62,13 @@ module utm_deq_sva
   // Output and release FIFOs
   a_out_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> (out_count < OutLevelWidth'(OutDepth)) || out_pop);
+
+  a_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_in_flight <= FlightWidth'(ReadLatency));
+
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(out_count) + 32'(reads_in_flight) <= OutDepth);
 
   a_out_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) out_pop |-> out_valid);
@@ -102,34 +112,36 @@ endmodule
 
 bind utm_deq utm_deq_sva #(
     .OutDepth    (OutDepth),
+    .ReadLatency (ReadLatency),
     .ReleaseDepth(ReleaseDepth)
 ) u_deq_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .req           (next.req),
-    .pkt_valid     (pkt.valid),
-    .released      (pkt.released),
-    .released_first(pkt.released_first),
-    .splice_valid  (release_splice.valid),
-    .splice_ready  (release_splice.ready),
-    .splice_first  (release_splice.first),
-    .splice_last   (release_splice.last),
-    .credit_valid  (release_credit.valid),
-    .tvalid        (m_axis_tvalid),
-    .tready        (m_axis_tready),
-    .tdata         (m_axis_tdata),
-    .tkeep         (m_axis_tkeep),
-    .tlast         (m_axis_tlast),
-    .tuser         (m_axis_tuser),
-    .waiting       (waiting),
-    .start         (start),
-    .unreleased    (unreleased),
-    .out_push      (read_pending),
-    .out_pop       (drain),
-    .out_valid     (out_valid),
-    .out_count     (out_count),
-    .release_push  (release_push),
-    .release_pop   (release_done),
-    .release_valid (release_valid),
-    .release_count (unused_release_count)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .req            (next.req),
+    .pkt_valid      (pkt.valid),
+    .released       (pkt.released),
+    .released_first (pkt.released_first),
+    .splice_valid   (release_splice.valid),
+    .splice_ready   (release_splice.ready),
+    .splice_first   (release_splice.first),
+    .splice_last    (release_splice.last),
+    .credit_valid   (release_credit.valid),
+    .tvalid         (m_axis_tvalid),
+    .tready         (m_axis_tready),
+    .tdata          (m_axis_tdata),
+    .tkeep          (m_axis_tkeep),
+    .tlast          (m_axis_tlast),
+    .tuser          (m_axis_tuser),
+    .waiting        (waiting),
+    .start          (start),
+    .unreleased     (unreleased),
+    .out_push       (read_pending),
+    .out_pop        (drain),
+    .out_valid      (out_valid),
+    .out_count      (out_count),
+    .reads_in_flight(reads_in_flight),
+    .release_push   (release_push),
+    .release_pop    (release_done),
+    .release_valid  (release_valid),
+    .release_count  (unused_release_count)
 );
