@@ -10,9 +10,11 @@ was changed later so that a one-victim pushout run answers in time for a
 moves. That change was read the same way before its RTL, by a reader with no
 part in it who had the requirements, the specification and the change, and it
 added three cases (P1 to P3). W1 is the fault that the change fixes, found by
-the proofs of make formal rather than by a reading. The table keeps each
-case, the fix that went into the plan and the specification, and the test or
-run that covers it. Test names are those of the test list, and a run is named
+the proofs of make formal rather than by a reading. The data buffer was later
+pipelined so that it routes at full size, which adds three cycles of read
+latency in dequeue. That change was read the same way from its proposal, and
+no fault was shown. The table keeps each case, the fix that went into the plan
+and the specification, and the test or run that covers it. Test names are those of the test list, and a run is named
 by its make target.
 
 .. table:: Findings
