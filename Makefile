@@ -76,7 +76,7 @@ DEFINES_layout := $(LAYOUT_DEFINES)
 
 include tools/pnr.mk
 
-.PHONY: pnr equiv gate
+.PHONY: pnr pnr-buffer equiv equiv-buffer gate
 
 $(PNR_NETLIST): $(wildcard rtl/*.sv rtl/*.f rtl/macro/*.sv) $(SDC)
 	$(PNR_SYNTH)
@@ -87,8 +87,15 @@ $(PNR_ROUTED): $(PNR_NETLIST) $(wildcard syn/*)
 pnr: $(PNR_ROUTED)
 	$(PNR_SUMMARY)
 
+# The data buffer alone at full size, from the same config and constraints
+pnr-buffer:
+	$(MAKE) pnr TOP=utm_data_buf SDC=$(SDC) PNR_BUILD=$(BUILD)/pnr-buffer LAYOUT_DEFINES=
+
 equiv:
 	$(EQUIV)
+
+equiv-buffer:
+	$(MAKE) equiv TOP=utm_data_buf SDC=$(SDC) PNR_BUILD=$(BUILD)/pnr-buffer LAYOUT_DEFINES=
 
 $(GATE_NETLIST): $(wildcard rtl/*.sv rtl/*.f rtl/macro/*.sv) $(SDC)
 	$(GATE_SYNTH)

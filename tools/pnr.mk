@@ -31,6 +31,7 @@ PNR_LOGS = $(PNR_WORK)/logs/asap7/$(TOP)/base
 PNR_ROUTED = $(PNR_RESULTS)/6_final.v
 PNR_FLOW_VARIABLES = \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+  DESIGN_NAME=$(TOP) \
   WORK_HOME=$(abspath $(PNR_WORK)) \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
   OPENROAD_EXE=$$(command -v laypnr) \
@@ -46,7 +47,7 @@ cd $(PNR_WORK) && TMPDIR=/tmp MAKEFLAGS= MAKELEVEL= \
 endef
 
 # Sign-off figures from the flow's reports
-PNR_SUMMARY = python3 tools/pnr_report.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
+PNR_SUMMARY = python3 tools/pnr_report.py --top $(TOP) --reports $(PNR_REPORTS) --logs $(PNR_LOGS) \
   --synthesis $(PNR_SYNTH_OUT) --out $(PNR_BUILD)/summary.txt
 
 # Equivalence of the routed netlist with the RTL at the layout size. The
@@ -82,7 +83,7 @@ cp -r $(PNR_SYNTH_OUT)/stages $(EQUIV_OUT)/in/stages
 { $(EQUIV_JOB); } > $(EQUIV_OUT)/job.yaml
 cd $(EQUIV_OUT) && eqcheck --config job.yaml > eqcheck.log 2>&1; code=$$?; tail -n 5 eqcheck.log; \
   case $$code in \
-    0) echo "equiv: the routed netlist equals the RTL at the layout size";; \
+    0) echo "equiv: the routed netlist of $(TOP) equals its RTL";; \
     1) echo "equiv: not equivalent, see $(EQUIV_OUT)/eqcheck.log"; exit 1;; \
     2) echo "equiv: no answer within $(EQUIV_WALL) s, which is no pass"; exit 1;; \
     *) echo "equiv: the checker could not run (exit $$code), see $(EQUIV_OUT)/eqcheck.log"; exit 1;; \
