@@ -1,11 +1,8 @@
-// Two-level scheduler: strict priority and DWRR among classes, DRR among queues
-//
-// We register, every cycle, which classes are eligible, the next queue of
-// every class and from those a ready decision, so a request from dequeue turns
-// into a pop in the cycle it is seen. Deficits and token buckets change only
-// when the queue manager accepts a pop, and a refused queue counts as empty
-// until the next pop goes out. After each pop outcome and each apply we wait
-// until the registered picks have caught up.
+// Two-level scheduler of the egress. Strict classes go first, the other
+// classes share by DWRR, and the queues within a class by DRR. We register the
+// eligible classes, the next queue of each class and a ready decision every
+// cycle, so a request from dequeue becomes a pop in the cycle it is seen, and
+// after each pop outcome or apply we wait for these registers to catch up.
 module utm_sched
   import utm_pkg::*;
 (
@@ -41,9 +38,8 @@ module utm_sched
   queue_t evicted_queue;
   logic ready_evicted;
 
-  // Refused queue
-  logic blocked;
-  queue_t blocked_queue;
+  // Refused queues
+  logic [NumQueues-1:0] blocked;
   logic [NumQueues-1:0] usable;
 
   // Queue level
@@ -76,6 +72,8 @@ module utm_sched
   // Decision in flight
   class_t chosen_class;
   queue_t chosen_queue;
+  logic [NumQueues-1:0] chosen_queue_select;
+  logic [NumClasses-1:0] chosen_class_select;
   logic chosen_strict;
   len_t chosen_length;
   logic [DebitWidth-1:0] chosen_debit;
@@ -93,7 +91,7 @@ module utm_sched
   // Queues still usable
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
-      usable[q] = qstate.nonempty[q] && !(blocked && (blocked_queue == queue_t'(q)));
+      usable[q] = qstate.nonempty[q] && !blocked[q];
     end
   end
 
@@ -104,6 +102,7 @@ module utm_sched
       .queue_class  (cls.queue_class),
       .quantum      (cfg.queue_quantum),
       .debit_valid  (accepted),
+      .debit_select (chosen_queue_select),
       .debit_queue  (chosen_queue),
       .debit_class  (chosen_class),
       .debit_length (chosen_length),
@@ -123,7 +122,7 @@ module utm_sched
         .rate       (cfg.class_sched[k].rate),
         .burst      (cfg.class_sched[k].burst),
         .overhead   ('0),
-        .debit_valid(accepted && (chosen_class == class_t'(k))),
+        .debit_valid(accepted && chosen_class_select[k]),
         .debit      (chosen_debit),
         .allow      (class_allow[k]),
         .allow_early(unused_class_early[k])
@@ -166,16 +165,28 @@ module utm_sched
   end
 
   // Class deficits
-  logic signed [DeficitWidth-1:0] class_deficit_next[NumClasses];
+  logic signed [DeficitWidth-1:0] class_deficit_kept[NumClasses];
+  logic signed [DeficitWidth-1:0] class_paid;
+  logic [NumClasses-1:0] class_debit;
 
   always_comb begin
     shared = eligible & ~strict;
     class_credit = (|(shared & class_positive)) ? '0 : shared;
     for (int k = 0; k < NumClasses; k++) begin
-      class_deficit_next[k] = class_deficit[k] +
-          (class_credit[k] ? DeficitWidth'(cfg.class_sched[k].quantum) : '0) -
-          ((accepted && !chosen_strict && (chosen_class == class_t'(k))) ?
-           DeficitWidth'(chosen_length) : '0);
+      class_deficit_kept[k] = class_deficit[k] +
+          (class_credit[k] ? DeficitWidth'(cfg.class_sched[k].quantum) : '0);
+      class_debit[k] = accepted && !chosen_strict && chosen_class_select[k];
+    end
+  end
+
+  // A class with a pop out is positive and gains no credit, as at the queue
+  // level, so its debited deficit is formed a cycle ahead and the late outcome
+  // only selects it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      class_paid <= '0;
+    end else begin
+      class_paid <= class_deficit[chosen_class] - DeficitWidth'(chosen_length);
     end
   end
 
@@ -186,9 +197,9 @@ module utm_sched
       class_deficit  <= '{default: '0};
       class_positive <= '0;
     end else begin
-      class_deficit <= class_deficit_next;
       for (int k = 0; k < NumClasses; k++) begin
-        class_positive[k] <= class_deficit_next[k] > 0;
+        class_deficit[k]  <= class_debit[k] ? class_paid : class_deficit_kept[k];
+        class_positive[k] <= class_debit[k] ? (class_paid > 0) : (class_deficit_kept[k] > 0);
       end
     end
   end
@@ -222,22 +233,26 @@ module utm_sched
     end
   end
 
+  // The ready decision is held from the cycle of the decision until the pop
+  // outcome, so pop.queue comes straight from a flop.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_valid  <= 1'b0;
       ready_class  <= '0;
       ready_queue  <= '0;
       ready_strict <= 1'b0;
-    end else if (strict_found) begin
-      ready_valid  <= queue_ready[strict_class];
-      ready_class  <= strict_class;
-      ready_queue  <= queue_pick[strict_class];
-      ready_strict <= 1'b1;
-    end else begin
-      ready_valid  <= dwrr_found && queue_ready[dwrr_class];
-      ready_class  <= dwrr_class;
-      ready_queue  <= queue_pick[dwrr_class];
-      ready_strict <= 1'b0;
+    end else if ((state == Idle) && !go) begin
+      if (strict_found) begin
+        ready_valid  <= queue_ready[strict_class];
+        ready_class  <= strict_class;
+        ready_queue  <= queue_pick[strict_class];
+        ready_strict <= 1'b1;
+      end else begin
+        ready_valid  <= dwrr_found && queue_ready[dwrr_class];
+        ready_class  <= dwrr_class;
+        ready_queue  <= queue_pick[dwrr_class];
+        ready_strict <= 1'b0;
+      end
     end
   end
 
@@ -261,7 +276,7 @@ module utm_sched
       !cfg.egr_pending && ready_valid && !ready_evicted;
 
   assign pop.valid = go || (state == Offer);
-  assign pop.queue = (state == Idle) ? ready_queue : chosen_queue;
+  assign pop.queue = ready_queue;
   assign accepted = pop.done && pop.accepted;
 
   always_ff @(posedge clk) begin
@@ -284,16 +299,24 @@ module utm_sched
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      chosen_class  <= '0;
-      chosen_queue  <= '0;
+      chosen_class <= '0;
+      chosen_queue <= '0;
+      chosen_queue_select <= NumQueues'(1);
+      chosen_class_select <= NumClasses'(1);
       chosen_strict <= 1'b0;
       chosen_length <= '0;
-      chosen_debit  <= '0;
+      chosen_debit <= '0;
     end else begin
       if (go) begin
         chosen_class  <= ready_class;
         chosen_queue  <= ready_queue;
         chosen_strict <= ready_strict;
+        for (int q = 0; q < NumQueues; q++) begin
+          chosen_queue_select[q] <= ready_queue == queue_t'(q);
+        end
+        for (int k = 0; k < NumClasses; k++) begin
+          chosen_class_select[k] <= ready_class == class_t'(k);
+        end
       end
       if (pop.valid && pop.ready) begin
         chosen_length <= qstate.head_length[pop.queue];
@@ -325,18 +348,18 @@ module utm_sched
     end
   end
 
-  // Refused queue sits out one decision
+  // A refused queue counts as empty until a pop is accepted, or until no class
+  // is eligible without the refused queues. Every refused queue keeps its own
+  // mark, because two queues refused in turn must not unmark each other and
+  // keep the port idle for a whole pushout storm.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      blocked       <= 1'b0;
-      blocked_queue <= '0;
+      blocked <= '0;
     end else if (pop.done && !pop.accepted) begin
-      blocked       <= 1'b1;
-      blocked_queue <= chosen_queue;
-    end else if (pop.valid && pop.ready) begin
-      blocked <= 1'b0;
-    end else if ((state == Idle) && next.req && armed && (settle == '0) && (eligible == '0)) begin
-      blocked <= 1'b0;
+      blocked <= blocked | chosen_queue_select;
+    end else if (accepted ||
+                 ((state == Idle) && next.req && armed && (settle == '0) && (eligible == '0))) begin
+      blocked <= '0;
     end
   end
 

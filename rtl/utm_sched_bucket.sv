@@ -1,11 +1,7 @@
-// Token bucket of a class or of the port
-//
-// We keep the bucket as signed whole bytes plus a 16-bit fraction, and the
-// carry out of the fraction is added to the bytes one cycle later, so no
-// adder is wider than the byte part. The cap at the burst is decided by
-// comparing the bucket with burst minus rate, registered from the
-// configuration, beside the add, and the debit of a chosen packet is folded
-// into the same add through a carry-save stage.
+// Token bucket of a class or of the port, in signed whole bytes plus a 16-bit
+// fraction. The carry out of the fraction reaches the bytes one cycle later, so
+// no adder is wider than the byte part. A debit waits one cycle in owed, and
+// until it is paid the cap and allow tests use bounds that already hold it.
 module utm_sched_bucket
   import utm_pkg::*;
 #(
@@ -32,19 +28,26 @@ module utm_sched_bucket
   logic [RateFracBits-1:0] rate_frac;
   level_t rate_whole;
   level_t burst_level;
-  level_t limit[3];
+  level_t limit_next[3];
 
-  // Bucket value = level + carry + fraction / 2^16
+  // Bucket value = level - owed + carry + fraction / 2^16
   level_t level;
   logic [RateFracBits-1:0] fraction;
   logic carry;
+  logic [DebitWidth-1:0] owed;
+  logic take;
+
+  // Bounds with the owed debit in them
+  level_t limit[3];
+  level_t limit_paid[3];
+  level_t owed_less;
+  level_t debit_less;
 
   logic [RateFracBits:0] fraction_sum;
-  level_t debit_inverse;
+  level_t owed_inverse;
   level_t save_sum;
   level_t save_carry;
   level_t grown;
-  level_t refilled;
   logic [2:0] at_limit;
   logic capped;
 
@@ -54,15 +57,42 @@ module utm_sched_bucket
       rate_frac   <= '0;
       rate_whole  <= '0;
       burst_level <= '0;
-      limit       <= '{default: '0};
     end else begin
       enabled     <= shaped;
       rate_frac   <= rate[RateFracBits-1:0];
       rate_whole  <= LevelWidth'(rate[RateWidth-1:RateFracBits]);
       burst_level <= LevelWidth'(burst);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      limit_next[i] = LevelWidth'(burst) - LevelWidth'(rate[RateWidth-1:RateFracBits]) -
+          LevelWidth'(i);
+    end
+  end
+
+  // The pop outcome behind debit_valid arrives late in the cycle, so here it
+  // only selects between registers. The paid bounds are formed from the
+  // registered ones a cycle ahead. That is exact because the scheduler holds
+  // the debit steady for the cycle before debit_valid and the configuration
+  // for the two cycles before it.
+  assign take = enabled && debit_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed       <= '0;
+      owed_less  <= '1;
+      debit_less <= '0;
+      limit      <= '{default: '0};
+      limit_paid <= '{default: '0};
+    end else begin
+      owed       <= take ? debit : '0;
+      owed_less  <= take ? debit_less : '1;
+      debit_less <= LevelWidth'(debit) - LevelWidth'(1);
       for (int i = 0; i < 3; i++) begin
-        limit[i] <= LevelWidth'(burst) - LevelWidth'(rate[RateWidth-1:RateFracBits]) -
-            LevelWidth'(i);
+        limit[i]      <= take ? limit_paid[i] : limit_next[i];
+        limit_paid[i] <= limit[i] + LevelWidth'(debit);
       end
     end
   end
@@ -70,21 +100,18 @@ module utm_sched_bucket
   // Fraction add
   assign fraction_sum = {1'b0, fraction} + {1'b0, rate_frac};
 
-  // Level + rate + carry - debit, with the debit folded in by carry-save
-  assign debit_inverse = ~(debit_valid ? LevelWidth'(debit) : '0);
-  assign save_sum = level ^ rate_whole ^ debit_inverse;
+  // Level + rate + carry - owed, by carry-save
+  assign owed_inverse = ~LevelWidth'(owed);
+  assign save_sum = level ^ rate_whole ^ owed_inverse;
   assign save_carry = {
     ((level[LevelWidth-2:0] & rate_whole[LevelWidth-2:0]) |
-     (level[LevelWidth-2:0] & debit_inverse[LevelWidth-2:0]) |
-     (rate_whole[LevelWidth-2:0] & debit_inverse[LevelWidth-2:0])),
+     (level[LevelWidth-2:0] & owed_inverse[LevelWidth-2:0]) |
+     (rate_whole[LevelWidth-2:0] & owed_inverse[LevelWidth-2:0])),
     carry
   };
   assign grown = level_t'(({save_sum, 1'b1} + {save_carry, 1'b1}) >> 1);
 
-  // Burst - debit
-  assign refilled = level_t'(({burst_level, 1'b1} + {debit_inverse, 1'b1}) >> 1);
-
-  // Cap when level + carry + fraction carry + rate reaches the burst
+  // Cap when the bucket plus the fraction carry and the rate reaches the burst
   always_comb begin
     for (int i = 0; i < 3; i++) begin
       at_limit[i] = (level >= limit[i]);
@@ -103,12 +130,8 @@ module utm_sched_bucket
       level    <= '0;
       fraction <= '0;
       carry    <= 1'b0;
-    end else if (!enabled) begin
+    end else if (!enabled || capped) begin
       level    <= burst_level;
-      fraction <= '0;
-      carry    <= 1'b0;
-    end else if (capped) begin
-      level    <= refilled;
       fraction <= '0;
       carry    <= 1'b0;
     end else begin
@@ -118,23 +141,29 @@ module utm_sched_bucket
     end
   end
 
-  // Zero or more
-  assign allow = !enabled || !level[LevelWidth-1] || (carry && (&level));
+  // Zero or more: level + carry >= owed. The carry takes part only through the
+  // equality term, which keeps it off the wide compare.
+  assign allow = !enabled || (level >= level_t'(owed)) || (carry && (level == owed_less));
 
   // Minus the overhead or more
   if (Early) begin : g_early
     level_t floor_level[2];
+    level_t floor_paid [2];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         floor_level <= '{default: '0};
+        floor_paid  <= '{default: '0};
       end else begin
-        floor_level[0] <= -LevelWidth'(overhead);
-        floor_level[1] <= -LevelWidth'(overhead) - LevelWidth'(1);
+        for (int i = 0; i < 2; i++) begin
+          floor_level[i] <= take ? floor_paid[i] : -LevelWidth'(overhead) - LevelWidth'(i);
+          floor_paid[i]  <= floor_level[i] + LevelWidth'(debit);
+        end
       end
     end
 
-    assign allow_early = !enabled || (level >= (carry ? floor_level[1] : floor_level[0]));
+    assign allow_early = !enabled || (level >= floor_level[0]) ||
+        (carry && (level == floor_level[1]));
   end else begin : g_no_early
     logic unused_overhead;
     assign unused_overhead = ^overhead;

@@ -256,6 +256,7 @@ module utm_formal_props
   localparam int unsigned DeficitWidth = QuantumWidth + 2;
   localparam logic [1:0] SchedIdle = 2'd0;
   localparam logic [1:0] SchedOutcome = 2'd2;
+  localparam logic [1:0] SchedUnused = 2'd3;
 
   typedef logic signed [DeficitWidth-1:0] deficit_t;
   typedef logic [LenWidth:0] span_t;
@@ -273,8 +274,15 @@ module utm_formal_props
   logic picks_ok;
   logic head_lengths_ok;
   logic blocked_ok;
+  logic copies_ok;
 
-  assign deficit = u_sched.u_queues.deficit;
+  // A credit reaches the stored deficit one cycle late
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      deficit[q] = u_sched.u_queues.stored[q] +
+          (u_sched.u_queues.owing[q] ? deficit_t'(u_sched.u_queues.owed_quantum[q]) : '0);
+    end
+  end
 
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
@@ -294,7 +302,8 @@ module utm_formal_props
           owed[q] += owed_t'(sends_left[j]);
         end
       end
-      owed_in_bound[q] = !queue_bounded[q] || (owed[q] <= owed_t'(queue_bound[q]));
+      owed_in_bound[q] = !queue_bounded[q] || (queue_bound[q] == '1) ||
+          (owed[q] <= owed_t'(queue_bound[q]));
     end
   end
 
@@ -344,9 +353,39 @@ module utm_formal_props
     end
   end
 
-  // Refused queue sits out with a positive deficit and no wait
-  assign blocked_ok = !u_sched.blocked || ((u_sched.state != SchedOutcome) &&
-      positive[u_sched.blocked_queue] && (queue_waited[u_sched.blocked_queue] == '0));
+  // Refused queues sit out with positive deficits until a pop is accepted,
+  // and the wait of each leaves room for a full round of the other queues,
+  // which may be credited past it.
+  always_comb begin
+    blocked_ok = 1'b1;
+    for (int q = 0; q < NumQueues; q++) begin
+      if (u_sched.blocked[q]) begin
+        blocked_ok &= positive[q] && (!queue_bounded[q] || (queue_bound[q] == '1) ||
+            (owed_t'(queue_waited[q]) + owed_t'(u_ghost_progress.others[q]) <=
+             owed_t'(queue_bound[q])));
+      end
+    end
+  end
+
+  // A legal state, and the scheduler's own copies: signs of the deficits,
+  // one-hot selects, and the debited deficit formed before the outcome
+  always_comb begin
+    copies_ok = (u_sched.state != SchedUnused) &&
+        (u_sched.chosen_queue_select == NumQueues'(1) << u_sched.chosen_queue) &&
+        (u_sched.chosen_class_select == NumClasses'(1) << u_sched.chosen_class);
+    for (int q = 0; q < NumQueues; q++) begin
+      copies_ok &= u_sched.u_queues.positive[q] == positive[q];
+    end
+    if (u_sched.state != SchedIdle) begin
+      copies_ok &= !u_sched.u_queues.owing[u_sched.chosen_queue] &&
+          (u_sched.ready_queue == u_sched.chosen_queue) &&
+          (u_sched.ready_class == u_sched.chosen_class);
+    end
+    if ((u_sched.state == SchedOutcome) && pop.done) begin
+      copies_ok &= (u_sched.u_queues.paid ==
+           u_sched.u_queues.stored[u_sched.chosen_queue] - deficit_t'(u_sched.chosen_length));
+    end
+  end
 
   // The lemmas are immediate, so that an induction step assumes them in the
   // cycle it starts from rather than one cycle later.
@@ -358,6 +397,7 @@ module utm_formal_props
       lemma_picks : assert (picks_ok);
       lemma_head_lengths : assert (head_lengths_ok);
       lemma_owed : assert (owed_in_bound == '1);
+      lemma_copies : assert (copies_ok);
     end
   end
 `endif

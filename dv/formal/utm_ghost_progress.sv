@@ -93,11 +93,12 @@ module utm_ghost_progress
   end
 
   // Queue bound: N(q) of the specification less one, that is (ceil(L / Q_q) + 1)
-  // times the sum of ceil(Q_j / 64) over the other queues j of the class. It
-  // applies while the map and the quanta hold still and no quantum of the
-  // class is zero.
+  // times S(q), the sum of ceil(Q_j / 64) over the other queues j of the class,
+  // plus S(q) for every refused pop of q in the wait. It applies while the map
+  // and the quanta hold still and no quantum of the class is zero.
   localparam int unsigned RoundWidth = LenWidth + 1;
   localparam int unsigned ShareWidth = $clog2((NumQueues - 1) * 1024 + 1);
+  localparam int unsigned RefusalWidth = 3;
 
   typedef logic [LenWidth:0] span_t;
 
@@ -109,6 +110,7 @@ module utm_ghost_progress
   span_t quantum_upto_max[NumQueues];
   logic [RoundWidth-1:0] rounds[NumQueues];
   logic [ShareWidth-1:0] others[NumQueues];
+  logic [RefusalWidth-1:0] refusals[NumQueues];
 
   always_ff @(posedge clk) begin
     last_class   <= cls.queue_class;
@@ -137,12 +139,15 @@ module utm_ghost_progress
           queue_bounded[q] &= (cfg.queue_quantum[j] != '0);
         end
       end
-      queue_bound[q] = QueueWaitWidth'(rounds[q] * others[q]);
+      // A saturated refusal count lifts the bound, so the wait is never held
+      // to a bound it is not owed.
+      queue_bound[q] = (refusals[q] == '1) ? '1 :
+          QueueWaitWidth'(rounds[q] * others[q]) + QueueWaitWidth'(refusals[q] * others[q]);
     end
   end
 
-  // A refused pop is no decision. The wait of the refused queue starts over,
-  // because it sits out the next credit round.
+  // A refused pop is no decision, but the wait goes on through it and the
+  // bound grows by one round of the other queues.
   always_ff @(posedge clk) begin
     if (pop.valid && pop.ready) begin
       granted_queue <= pop.queue;
@@ -154,11 +159,16 @@ module utm_ghost_progress
   always_ff @(posedge clk) begin
     for (int q = 0; q < NumQueues; q++) begin
       if (!rst_n || !steady || !qstate.nonempty[q] ||
-          (pkt.valid && (pkt.desc.queue == queue_t'(q))) ||
-          (refused && (granted_queue == queue_t'(q)))) begin
+          (pkt.valid && (pkt.desc.queue == queue_t'(q)))) begin
         queue_waited[q] <= '0;
-      end else if (pkt.valid && (pkt.desc.klass == cls.queue_class[q]) && (queue_waited[q] != '1)) begin
-        queue_waited[q] <= queue_waited[q] + 1'b1;
+        refusals[q] <= '0;
+      end else begin
+        if (pkt.valid && (pkt.desc.klass == cls.queue_class[q]) && (queue_waited[q] != '1)) begin
+          queue_waited[q] <= queue_waited[q] + 1'b1;
+        end
+        if (refused && (granted_queue == queue_t'(q)) && (refusals[q] != '1)) begin
+          refusals[q] <= refusals[q] + 1'b1;
+        end
       end
     end
   end

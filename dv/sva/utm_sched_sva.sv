@@ -14,19 +14,31 @@ module utm_sched_sva
     input logic                                pop_accepted,
     input logic                                egr_pending,
     input logic                                egr_apply,
-    input len_t                                head_length  [ NumQueues],
-    input class_t                              queue_class  [ NumQueues],
-    input class_sched_cfg_t                    class_sched  [NumClasses],
-    input logic             [QuantumWidth-1:0] queue_quantum[ NumQueues],
+    input len_t                                head_length   [ NumQueues],
+    input class_t                              queue_class   [ NumQueues],
+    input class_sched_cfg_t                    class_sched   [NumClasses],
+    input logic             [QuantumWidth-1:0] queue_quantum [ NumQueues],
     input logic             [   NumQueues-1:0] usable,
     input logic             [  NumClasses-1:0] eligible,
     input class_t                              chosen_class,
     input logic                                chosen_strict,
-    input logic signed      [DeficitWidth-1:0] queue_deficit[ NumQueues],
-    input logic signed      [DeficitWidth-1:0] class_deficit[NumClasses]
+    input logic signed      [DeficitWidth-1:0] queue_stored  [ NumQueues],
+    input logic             [   NumQueues-1:0] queue_owing,
+    input logic             [QuantumWidth-1:0] owed_quantum  [ NumQueues],
+    input logic             [   NumQueues-1:0] queue_positive,
+    input logic signed      [DeficitWidth-1:0] class_deficit [NumClasses]
 );
 
   typedef logic signed [DeficitWidth-1:0] deficit_t;
+
+  // A credit reaches the stored deficit one cycle late
+  deficit_t queue_deficit[NumQueues];
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      queue_deficit[q] = queue_stored[q] + (queue_owing[q] ? deficit_t'(owed_quantum[q]) : '0);
+    end
+  end
 
   logic started;
   logic offered;
@@ -87,6 +99,9 @@ module utm_sched_sva
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
     a_queue_deficit :
     assert property (@(posedge clk) disable iff (!rst_n) started |-> queue_deficit[q] == queue_expected[q]);
+
+    a_queue_positive :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_positive[q] == (queue_deficit[q] > 0));
   end
 
   for (genvar k = 0; k < NumClasses; k++) begin : g_class
@@ -114,6 +129,15 @@ module utm_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid && !offered |->
       usable[pop_queue] && (queue_deficit[pop_queue] > 0));
 
+  // The debits are formed ahead of the outcome from the debit of the packet,
+  // which changes when a pop is taken, and from the configuration, which
+  // changes in the cycle after an apply.
+  a_outcome_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid && pop_ready |=> !pop_done);
+
+  a_apply_before_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) egr_apply |=> !pop_done ##1 !pop_done);
+
   // Configuration apply
   a_apply_pending :
   assert property (@(posedge clk) disable iff (!rst_n) egr_apply |-> egr_pending && !pop_valid);
@@ -124,24 +148,27 @@ module utm_sched_sva
 endmodule
 
 bind utm_sched utm_sched_sva u_sched_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .req          (next.req),
-    .pop_valid    (pop.valid),
-    .pop_ready    (pop.ready),
-    .pop_queue    (pop.queue),
-    .pop_done     (pop.done),
-    .pop_accepted (pop.accepted),
-    .egr_pending  (cfg.egr_pending),
-    .egr_apply    (cfg.egr_apply),
-    .head_length  (qstate.head_length),
-    .queue_class  (cls.queue_class),
-    .class_sched  (cfg.class_sched),
-    .queue_quantum(cfg.queue_quantum),
-    .usable       (usable),
-    .eligible     (eligible),
-    .chosen_class (chosen_class),
-    .chosen_strict(chosen_strict),
-    .queue_deficit(u_queues.deficit),
-    .class_deficit(class_deficit)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .req           (next.req),
+    .pop_valid     (pop.valid),
+    .pop_ready     (pop.ready),
+    .pop_queue     (pop.queue),
+    .pop_done      (pop.done),
+    .pop_accepted  (pop.accepted),
+    .egr_pending   (cfg.egr_pending),
+    .egr_apply     (cfg.egr_apply),
+    .head_length   (qstate.head_length),
+    .queue_class   (cls.queue_class),
+    .class_sched   (cfg.class_sched),
+    .queue_quantum (cfg.queue_quantum),
+    .usable        (usable),
+    .eligible      (eligible),
+    .chosen_class  (chosen_class),
+    .chosen_strict (chosen_strict),
+    .queue_stored  (u_queues.stored),
+    .queue_owing   (u_queues.owing),
+    .owed_quantum  (u_queues.owed_quantum),
+    .queue_positive(u_queues.positive),
+    .class_deficit (class_deficit)
 );

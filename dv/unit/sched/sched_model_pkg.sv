@@ -25,27 +25,26 @@ package sched_model_pkg;
     endfunction
   endclass
 
-  // Both levels of the scheduler: deficits, turns and the refused queue
+  // Both levels of the scheduler: deficits, turns and the refused queues
   class sched_model;
     longint queue_deficit[NumQueues];
     longint class_deficit[NumClasses];
     int last_class;
     int last_queue[NumClasses];
-    bit blocked;
-    int blocked_queue;
+    bit blocked[NumQueues];
 
     function new();
       foreach (queue_deficit[q]) queue_deficit[q] = 0;
       foreach (class_deficit[k]) class_deficit[k] = 0;
       foreach (last_queue[k]) last_queue[k] = 0;
       last_class = 0;
-      blocked = 0;
-      blocked_queue = 0;
+      foreach (blocked[q]) blocked[q] = 0;
     endfunction
 
-    // Queues a decision may take: non-empty, and not the queue refused last
+    // Queues a decision may take: non-empty, and not refused since the last
+    // accepted pop
     function void usable_queues(input bit nonempty[NumQueues], output bit usable[NumQueues]);
-      foreach (usable[q]) usable[q] = nonempty[q] && !(blocked && q == blocked_queue);
+      foreach (usable[q]) usable[q] = nonempty[q] && !blocked[q];
     endfunction
 
     // Classes with a usable queue that pause and the shapers let through
@@ -113,11 +112,13 @@ package sched_model_pkg;
       return -1;
     endfunction
 
-    function void taken();
-      blocked = 0;
+    // Refused queues take part again when no class is eligible without them
+    function void unblock();
+      foreach (blocked[q]) blocked[q] = 0;
     endfunction
 
     function void accepted(int k, int q, bit was_strict, longint length);
+      unblock();
       queue_deficit[q] -= length;
       last_queue[k] = q;
       if (!was_strict) begin
@@ -127,8 +128,7 @@ package sched_model_pkg;
     endfunction
 
     function void refused(int q);
-      blocked = 1;
-      blocked_queue = q;
+      blocked[q] = 1;
     endfunction
   endclass
 

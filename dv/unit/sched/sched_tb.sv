@@ -61,6 +61,19 @@ module sched_tb;
   int outcome_class;
   bit outcome_strict;
 
+  // Queues whose pops are always refused, and the watched queue of the
+  // refusal rule
+  bit refuse_always[NumQueues];
+  int watch_queue;
+  int watch_refuse_percent;
+  longint watch_waited;
+  longint watch_refused;
+  longint watch_waits;
+  longint watch_refusals;
+  longint watch_worst;
+  longint watch_worst_bound;
+  longint watch_over_first;
+
   // Configuration as the registers hold it
   class_sched_cfg_t active_class[NumClasses];
   logic [QuantumWidth-1:0] active_quantum[NumQueues];
@@ -192,6 +205,16 @@ module sched_tb;
     default_config();
     ready_percent = 100;
     refuse_percent = 0;
+    refuse_always = '{default: 0};
+    watch_queue = -1;
+    watch_refuse_percent = 0;
+    watch_waited = 0;
+    watch_refused = 0;
+    watch_waits = 0;
+    watch_refusals = 0;
+    watch_worst = 0;
+    watch_worst_bound = 0;
+    watch_over_first = 0;
     tready_percent = 100;
     drain_mode = Instant;
     pause_percent = 0;
@@ -268,10 +291,9 @@ module sched_tb;
   // Deficits of the design against the model
   task automatic compare_deficits();
     for (int q = 0; q < NumQueues; q++) begin
-      if (longint'(dut.u_queues.deficit[q]) != model.queue_deficit[q]) begin
+      if (queue_deficit(q) != model.queue_deficit[q]) begin
         fail($sformatf(
-             "queue %0d deficit %0d, model %0d", q, dut.u_queues.deficit[q], model.queue_deficit[q]
-             ));
+             "queue %0d deficit %0d, model %0d", q, queue_deficit(q), model.queue_deficit[q]));
         exact = 0;
       end
     end
@@ -361,6 +383,10 @@ module sched_tb;
         if (!port_bucket.at_least(0)) early_pops++;
       end
       if (exact) begin
+        if (!(view_eligible.or())) begin
+          model.unblock();
+          model_view();
+        end
         predicted =
             model.decide(view_usable, view_class, view_eligible, view_strict, predicted_class);
         if (predicted != q) begin
@@ -392,12 +418,12 @@ module sched_tb;
       q = pop.queue;
       last_handshake = cycle;
       offer_pending = 0;
-      model.taken();
       outcome_queue = q;
       outcome_class = queue_map[q];
       outcome_strict = active_class[queue_map[q]].strict;
       outcome_delay = 2;
-      outcome_accepted = (lengths[q].size() != 0) && ($urandom_range(99) >= refuse_percent);
+      outcome_accepted = (lengths[q].size() != 0) && ($urandom_range(99) >= refuse_percent) &&
+          !((q == watch_queue) && ($urandom_range(99) < watch_refuse_percent)) && !refuse_always[q];
       if (outcome_accepted) begin
         pins_stale = 1;
         outcome_length = lengths[q].pop_front();
@@ -426,10 +452,12 @@ module sched_tb;
         else paused_other_pops++;
       end
       model.accepted(outcome_class, outcome_queue, outcome_strict, outcome_length);
+      watch_decision(outcome_queue, outcome_class);
       if (drain_mode == Paced) unsent += (outcome_length + BeatBytes - 1) / BeatBytes;
     end else if (pop.done) begin
       refusals++;
       model.refused(outcome_queue);
+      if (outcome_queue == watch_queue) watch_refused++;
       check_refusal(outcome_queue, outcome_class);
     end
 
@@ -478,17 +506,24 @@ module sched_tb;
   longint design_level[NumClasses];
 
   for (genvar k = 0; k < NumClasses; k++) begin : g_peek
-    assign design_level[k] = (longint'(dut.g_shaper[k].u_bucket.level) <<< RateFracBits) +
+    assign design_level[k] = ((longint'(dut.g_shaper[k].u_bucket.level) -
+                               longint'(dut.g_shaper[k].u_bucket.owed)) <<< RateFracBits) +
         longint'(dut.g_shaper[k].u_bucket.fraction) +
         (longint'(dut.g_shaper[k].u_bucket.carry) <<< RateFracBits);
   end
+
+  // A credit reaches the stored deficit one cycle late
+  function automatic longint queue_deficit(int q);
+    return longint'(dut.u_queues.stored[q]) +
+        (dut.u_queues.owing[q] ? longint'(dut.u_queues.owed_quantum[q]) : 0);
+  endfunction
 
   function automatic longint bucket_value(int k);
     return design_level[k];
   endfunction
 
   function automatic longint port_value();
-    return (longint'(dut.u_port_bucket.level) <<< RateFracBits) +
+    return ((longint'(dut.u_port_bucket.level) - longint'(dut.u_port_bucket.owed)) <<< RateFracBits) +
         longint'(dut.u_port_bucket.fraction) +
         (longint'(dut.u_port_bucket.carry) <<< RateFracBits);
   endfunction
@@ -497,14 +532,16 @@ module sched_tb;
   longint queue_deficit_before;
   longint class_deficit_before;
   task automatic check_refusal(int q, int k);
-    queue_deficit_before = longint'(dut.u_queues.deficit[q]);
+    queue_deficit_before = queue_deficit(q);
     class_deficit_before = longint'(dut.class_deficit[k]);
     fork
       begin
         @(posedge clk);
         #0;
-        if (longint'(dut.u_queues.deficit[q]) != queue_deficit_before ||
-            longint'(dut.class_deficit[k]) != class_deficit_before) begin
+        if (queue_deficit(
+                q
+            ) != queue_deficit_before ||
+                longint'(dut.class_deficit[k]) != class_deficit_before) begin
           fail($sformatf("refused pop of queue %0d changed a deficit", q));
         end
       end
@@ -542,6 +579,51 @@ module sched_tb;
     $display("%s: %0d pops, %0d refused, %0d applies, decision latency max %0d mean %.2f cycles",
              test_name, pops, refusals, apply_count, latency_max,
              latency_count ? real'(latency_sum) / real'(latency_count) : 0.0);
+  endtask
+
+  // Queue bound of the specification for the watched queue: (ceil(L / Q_q) + 1)
+  // rounds of S, the sum of ceil(Q_j / 64) over the other queues of its
+  // class, plus one round of S for every refused pop in the wait.
+  function automatic longint watch_bound(longint refused);
+    longint others;
+    longint rounds;
+    others = 0;
+    for (int j = 0; j < NumQueues; j++) begin
+      if (j != watch_queue && queue_map[j] == queue_map[watch_queue])
+        others += (longint'(active_quantum[j]) + 63) / 64;
+    end
+    rounds = (MaxLenBytes + longint'(active_quantum[watch_queue]) - 1) /
+        longint'(active_quantum[watch_queue]) + 1;
+    return rounds * others + refused * others;
+  endfunction
+
+  // Decisions of its class that pass over the watched queue while it waits
+  task automatic watch_decision(int q, int k);
+    if (watch_queue < 0) return;
+    if (q == watch_queue) begin
+      if (watch_waited > watch_bound(watch_refused)) begin
+        fail($sformatf(
+             "queue %0d waited %0d decisions with %0d refusals, bound %0d",
+             watch_queue,
+             watch_waited,
+             watch_refused,
+             watch_bound(
+                 watch_refused
+             )
+             ));
+      end
+      if (watch_waited > watch_worst) begin
+        watch_worst = watch_waited;
+        watch_worst_bound = watch_bound(watch_refused);
+      end
+      if (watch_waited > watch_bound(0)) watch_over_first++;
+      watch_waits++;
+      watch_refusals += watch_refused;
+      watch_waited  = 0;
+      watch_refused = 0;
+    end else if (k == queue_map[watch_queue] && lengths[watch_queue].size() != 0) begin
+      watch_waited++;
+    end
   endtask
 
   // Tests
@@ -717,6 +799,49 @@ module sched_tb;
     report();
   endtask
 
+  // One queue of a class has most of its pops refused while its siblings keep
+  // sending. Every decision is checked against the model, and every wait of
+  // the refused queue against the queue bound with its refusals counted.
+  task automatic test_refuse_round();
+    start("refuse_round");
+    watch_queue = 0;
+    watch_refuse_percent = 60;
+    for (int q = 0; q < NumQueues; q++) begin
+      if (queue_map[q] == 0) begin
+        active_quantum[q] = QuantumWidth'(64 + 32 * q);
+        fill(q, 4, 1, MinLenBytes, 1518 < MaxLenBytes ? 1518 : MaxLenBytes);
+      end
+    end
+    begin_run();
+    run_pops(3000);
+    if (watch_refusals == 0) fail("no pop of the watched queue was refused");
+    $display(
+        "refuse_round: queue %0d served %0d times after %0d refusals, worst wait %0d decisions against a bound of %0d, %0d waits past the bound without refusals",
+        watch_queue, watch_waits, watch_refusals, watch_worst, watch_worst_bound, watch_over_first);
+    report();
+  endtask
+
+  // Every queue of class 0 is refused, as in a pushout storm whose slack fits
+  // none of their heads. The refused queues must not unmark each other, so
+  // class 0 drops out and class 1 is served.
+  task automatic test_refuse_all();
+    longint class_one_pops;
+    start("refuse_all");
+    for (int q = 0; q < NumQueues; q++) begin
+      if (queue_map[q] <= 1) fill(q, 4, 1, MinLenBytes, 1518 < MaxLenBytes ? 1518 : MaxLenBytes);
+      refuse_always[q] = (queue_map[q] == 0);
+    end
+    begin_run();
+    for (int i = 0; i < 4000; i++) step();
+    class_one_pops = class_pops[1];
+    if (class_one_pops < 100) begin
+      fail($sformatf("class 1 got %0d pops in 4000 cycles while class 0 was refused", class_one_pops
+           ));
+    end
+    if (class_pops[0] != 0) fail("a refused queue was served");
+    report();
+  endtask
+
   task automatic test_apply();
     start("apply");
     for (int q = 0; q < NumQueues; q++)
@@ -749,6 +874,8 @@ module sched_tb;
     if (only == "" || only == "drr") test_drr();
     if (only == "" || only == "small_quantum") test_small_quantum();
     if (only == "" || only == "refuse") test_refuse();
+    if (only == "" || only == "refuse_round") test_refuse_round();
+    if (only == "" || only == "refuse_all") test_refuse_all();
     if (only == "" || only == "apply") test_apply();
     if (only == "" || only == "pause") test_pause();
     if (only == "" || only == "buckets") test_buckets();
