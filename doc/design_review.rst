@@ -10,7 +10,10 @@ was changed later so that a one-victim pushout run answers in time for a
 moves. That change was read the same way before its RTL, by a reader with no
 part in it who had the requirements, the specification and the change, and it
 added three cases (P1 to P3). W1 is the fault that the change fixes, found by
-the proofs of make formal rather than by a reading. The table keeps each
+the proofs of make formal rather than by a reading. The scheduler change that
+counts refused pops in the progress bound, and keeps the pop outcome off the
+adders of the deficits and buckets, was read the same way before its RTL and
+added R1 to R6. The table keeps each
 case, the fix that went into the plan and the specification, and the test or
 run that covers it. Test names are those of the test list, and a run is named
 by its make target.
@@ -82,4 +85,22 @@ by its make target.
          grant and its strobe moves the popped packet's                later, and pops of the queue being read and of the     (fit:unfit, fit:counts)
          cells to the new class while its release credits              next one wait while the walk reads them.
          the old one, so the class counters drift.
+   R1    Two queues refused in turn by a pushout storm       serious   Every refused queue keeps a mark of its own until a    sched_unit, sched_unit_small (refuse_all, refuse_round)
+         unmark each other, so their class stays eligible              pop is accepted, or until no class is eligible
+         and first in turn, no pop is accepted and the                 without the marked queues.
+         port idles.
+   R2    The 8-cycle decision window of the timing           minor     The window gains 5 cycles for every refused pop in     no test yet (the storm test of the top level)
+         relations does not hold across a refused pop.                 between, and a class whose pops keep being refused
+                                                                       has no bound while the refusals last.
+   R3    A strict class below the pushout class is           minor     The strict sentence of the progress bound gains one    sched_unit (refuse, a strict class among refusals)
+         refused too and is chosen one decision late,                  decision per refused pop. Exempting lossless classes
+         with no refusal term in the bound.                            from the pop slack is left to the pushout rule.
+   R4    Every refusal moves a round of quanta to the        minor     The share statement holds while no pop of the member   sched_unit (refuse_round)
+         siblings, so the share statement does not hold                is refused, and each refusal can move one round of
+         for a refused queue.                                          the other members' quanta away from it.
+   R5    Debiting the port bucket a cycle late loses a       minor     Not taken. The debits stay in the outcome cycle, and   sched_unit (buckets, shaper, port_shaper), top_utilization_10g
+         cycle per packet at a port burst of zero.                     the outcome only selects values formed beforehand.
+   R6    A saturating ghost bound either cannot fail or      minor     The wait saturates at the value that the bound takes   make formal (progress:queue_64, progress:queue_2048,
+         fails without a fault past the saturation.                    once the refusal count saturates, at its 7th           progress:bound_queue)
+                                                                       refusal. Waits with up to 6 refusals are checked.
    ====  ==================================================  ========  =====================================================  ============================================================

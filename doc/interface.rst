@@ -319,8 +319,14 @@ one served, and the member served last keeps the turn while its deficit stays
 positive. When no eligible member has a positive deficit, every eligible member
 gains one quantum per cycle until one of them does. Deficits are kept across
 idle periods and configuration changes, and a refused pop leaves them as they
-were. Over many packets each backlogged member's share of bytes is within one
-longest packet plus one quantum of its quantum's share.
+were. A queue whose pop is refused takes no part in the decisions until a
+pop is accepted, or until no class is eligible without the refused queues. It
+is neither picked nor credited meanwhile, and its class counts as backlogged
+only through its other non-empty queues that were not refused. Over many
+packets each backlogged member's share of bytes is within one longest packet
+plus one quantum of its quantum's share, as long as no pop of it is refused.
+Each refused pop can move up to one round of the other members' quanta away
+from it.
 
 A shaper is a token bucket of bytes with 16 fractional bits. Each cycle it
 gains its rate and is capped at its burst. When a packet is chosen the class
@@ -367,7 +373,8 @@ cycle is free within the stated window.
                                                         the unsent beats of the packets before it fall to
                                                         ``LOOKAHEAD``.
    Scheduling decision                                  Within 8 cycles of the request when a class is
-                                                        eligible, and the first beat is presented within 8
+                                                        eligible, plus 5 cycles for every refused pop in
+                                                        between, and the first beat is presented within 8
                                                         more cycles.
    Discard credit                                       Applied before the next admission decision.
    Pushout run                                          Answered in ``A+3`` for a request taken in ``A`` that
@@ -600,32 +607,45 @@ one to an ERROR bit clears it.
 Progress bound
 --------------
 
-Here a decision is a pop that the queue manager accepts, and refused pops are
-not counted. Take a class ``c`` that stays backlogged, unpaused and allowed
-by its own shaper and by the port shaper, with the quanta held constant and
-every quantum at least one byte.
+Here a decision is a pop that the queue manager accepts. A refused pop is no
+decision, but a wait is counted through it. Take a class ``c`` that stays
+backlogged, unpaused and allowed by its own shaper and by the port shaper,
+with the quanta held constant and every quantum at least one byte.
 
 A strict class ``c`` is chosen at the first decision at which no higher strict
-class is eligible. A class ``c`` that is not strict is chosen within
+class is eligible, plus one decision for every refused pop of ``c``. A class
+``c`` that is not strict is chosen within
 
-``N(c) = (ceil(L / Q_c) + 1) x sum over the other classes j that are not strict of ceil(Q_j / 64) + 1``
+``N(c) = (ceil(L / Q_c) + 1) x S(c) + 1``
 
-of the decisions at which no strict class is eligible, where ``L`` is the
-longest packet and ``Q`` the class quanta. The reason is that a deficit never
-exceeds its quantum, so between two cycles of background credit every other
-member sends at most ``ceil(Q_j / 64)`` packets, and ``c`` is positive after at
-most ``ceil(L / Q_c)`` such cycles. The same bound, with the queue quanta,
-holds for a non-empty queue among the decisions of its class.
+of the decisions at which no strict class is eligible, plus ``S(c)`` more for
+every pop of class ``c`` that is refused in that time. ``L`` is the longest
+packet, ``Q`` are the class quanta and ``S(c)`` is the sum of ``ceil(Q_j / 64)``
+over the other classes ``j`` that are not strict. The reason is that a deficit
+never exceeds its quantum, so between two cycles of background credit every
+other member sends at most ``ceil(Q_j / 64)`` packets, and ``c`` is positive
+after at most ``ceil(L / Q_c)`` such cycles. A refused pop keeps ``c`` out of
+the decisions until one is made (see Scheduling), and the other members may be
+credited once while it is out, which costs ``c`` at most one more round of
+theirs. The port is kept busy meanwhile, so a class whose pops keep being
+refused, for example one whose head packets fit in no slack of a long pushout
+storm, has no bound while the refusals last.
+
+The same bound, with the queue quanta, holds for a non-empty queue ``q`` among
+the decisions of its class: ``N(q) = (ceil(L / Q_q) + 1) x S(q) + 1`` plus
+``S(q)`` for every refused pop of ``q``, where ``S(q)`` is the sum of
+``ceil(Q_j / 64)`` over the other queues ``j`` mapped to its class.
 
 A strict class ``s`` that is shaped with rate ``r_s`` bytes per cycle and burst
 ``B_s`` is chosen at most ``(B_s + r_s t) / (64 + OVERHEAD) + 1`` times in any
 ``t`` cycles. So with audio and every other strict class shaped, the decisions
-that pass over ``c`` in ``t`` cycles are at most ``N(c)`` plus that sum over the
-strict classes.
+that pass over ``c`` in ``t`` cycles are at most ``N(c)``, with its refusals,
+plus that sum over the strict classes.
 
 At the formal size class 0 is the only class that is not strict, so it is
 chosen at every decision at which audio is not eligible, and a queue of class
 0 is chosen within ``(ceil(512 / Q_q) + 1) x ceil(Q_o / 64) + 1`` decisions of
-class 0, where ``Q_q`` is its own quantum and ``Q_o`` that of the other queue.
-With both queue quanta at 64 bytes this is 10 decisions, and with the reset
-quanta of 2,048 bytes it is 65.
+class 0, plus ``ceil(Q_o / 64)`` for each of its refused pops, where ``Q_q`` is
+its own quantum and ``Q_o`` that of the other queue. With both queue quanta at
+64 bytes this is 10 decisions and one more for each refusal, and with the reset
+quanta of 2,048 bytes it is 65 and 32 more for each refusal.
