@@ -48,17 +48,38 @@ module utm_admit
         limit_t'(base >>> (AlphaUnity - a));
   endfunction
 
+  // a + b + carry as two half-width sums, the high half summed for both
+  // carries and picked by the carry of the low half, which halves the chain
+  localparam int unsigned SplitLow = $bits(sum_t) / 2;
+
+  function automatic sum_t split_add(sum_t a, sum_t b, logic carry);
+    logic [SplitLow:0] low;
+    logic [$bits(sum_t)-SplitLow-1:0] high;
+    logic [$bits(sum_t)-SplitLow-1:0] high_carry;
+    low = {1'b0, a[SplitLow-1:0]} + {1'b0, b[SplitLow-1:0]} + (SplitLow + 1)'(carry);
+    high = a[$bits(sum_t)-1:SplitLow] + b[$bits(sum_t)-1:SplitLow];
+    high_carry = a[$bits(sum_t)-1:SplitLow] + b[$bits(sum_t)-1:SplitLow] + 1'b1;
+    return {low[SplitLow] ? high_carry : high, low[SplitLow-1:0]};
+  endfunction
+
   // max(0, x) - max(0, x + plus - minus). Each case is its own sum of the
-  // operands, so the signs pick a result and no sum waits for another.
+  // operands, carry-save ahead of one split chain, so the signs pick a result
+  // and no sum waits for another.
   function automatic sum_t positive_drop(sum_t x, sum_t plus, sum_t minus);
+    sum_t moved_sum;
+    sum_t moved_carry;
+    sum_t past_sum;
+    sum_t past_carry;
     sum_t moved;
-    sum_t back;
     sum_t back_past;
-    moved = x + plus - minus;
-    back = minus - plus;
-    back_past = minus - plus - x;
+    moved_sum = x ^ plus ^ ~minus;
+    moved_carry = ((x & plus) | (x & ~minus) | (plus & ~minus)) << 1 | sum_t'(1);
+    moved = split_add(moved_sum, moved_carry, 1'b0);
+    past_sum = minus ^ ~plus ^ ~x;
+    past_carry = ((minus & ~plus) | (minus & ~x) | (~plus & ~x)) << 1 | sum_t'(1);
+    back_past = split_add(past_sum, past_carry, 1'b1);
     if (x >= 0) begin
-      return (moved >= 0) ? back : x;
+      return (moved >= 0) ? minus - plus : x;
     end
     return (moved >= 0) ? back_past : '0;
   endfunction
@@ -128,6 +149,7 @@ module utm_admit
   class_t lookup_class;
   logic [NumClasses-1:0] lookup_select;
   logic lookup_pushout;
+  logic [NumQueues-1:0] queue_pushout;
   logic [NumClasses-1:0] lookup_lower;
   logic [NumClasses-1:0] pushout_mode;
 
@@ -147,9 +169,10 @@ module utm_admit
       pushout_mode[k] = pool[k].pushout && !pool[k].lossless;
       lookup_lower[k] = !lossless[k] && |(lookup_select & ~((NumClasses'(2) << k) - 1'b1));
     end
-    lookup_pushout = |(lookup_select & pushout_mode);
   end
-  assign adm.req_ready = ready;
+
+  assign lookup_pushout = queue_pushout[adm.req_queue];
+  assign adm.req_ready  = ready;
 
   // Request under decision
   queue_t arrival_queue;
@@ -174,7 +197,8 @@ module utm_admit
   count_t deficit_q;
   sum_t   slack;
 
-  // Answer
+  // Answer, in A+2 for a request taken in A, or with the last victim of its
+  // run, which is A+3 for one victim, so the next request is taken in A+4
   logic   answer;
   logic   answer_admit;
 
@@ -273,6 +297,27 @@ module utm_admit
     end
   end
 
+  // Pushout mode of every queue, moved with the map and the pools
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NumQueues; q++) begin
+        queue_pushout[q] <= reset_pool(int'(reset_queue_class(q))).pushout &&
+            !reset_pool(int'(reset_queue_class(q))).lossless;
+      end
+    end else if (rebase) begin
+      for (int q = 0; q < NumQueues; q++) begin
+        queue_pushout[q] <= cfg.shadow_pool[queue_class[q]].pushout &&
+            !cfg.shadow_pool[queue_class[q]].lossless;
+      end
+    end else if (walk_apply) begin
+      for (int q = 0; q < NumQueues; q++) begin
+        if (walk_apply_select[q]) begin
+          queue_pushout[q] <= pushout_mode[walk_apply_class];
+        end
+      end
+    end
+  end
+
   // Class counters, moved by the decisions and runs of this unit
   logic run_middle;
   logic charge;
@@ -293,6 +338,7 @@ module utm_admit
       .accept            (accept),
       .rebase            (rebase),
       .run_middle        (run_middle),
+      .run_done          (po.done),
       .charge            (charge),
       .run_next          (state_next == Run),
       .decide_next       (state_next == Decide),
@@ -345,45 +391,55 @@ module utm_admit
   sum_t   fold_late_link;
   sum_t   fold_late_link_next;
 
-  // s = n - min(n, max(0, R - O)), and O - R + n for the dynamic threshold
+  // s = n - min(n, max(0, R - O)), and O - R + n for the dynamic threshold.
+  // Every class takes its own sums and the request's class picks one at the
+  // end, which keeps the map lookup of the request beside the carry chains.
+  logic   lossless_fit_next;
+
   always_comb begin
     sum_t cells;
-    sum_t class_excess;
-    sum_t from_reserve;
     cells = sum_t'(adm.req_cells);
-    class_excess = sum_t'(excess[lookup_class]);
-    from_reserve = (class_excess < 0) ? class_excess : '0;
-    need_next = (cells + from_reserve > 0) ? cells + from_reserve : '0;
-    over_reserve_next = cells + class_excess;
+    need_next = '0;
+    over_reserve_next = '0;
+    lossless_fit_next = 1'b0;
+    for (int k = 0; k < NumClasses; k++) begin
+      sum_t class_excess;
+      sum_t class_need;
+      sum_t class_over;
+      logic class_fit;
+      class_excess = sum_t'(excess[k]);
+      class_need = (class_excess < 0) ? cells + class_excess : cells;
+      class_need = (class_need > 0) ? class_need : '0;
+      class_over = cells + class_excess;
+      class_fit = sum_t'(over_headroom[k]) + cells <= 0;
+      need_next = need_next | ({$bits(sum_t) {lookup_select[k]}} & class_need);
+      over_reserve_next = over_reserve_next | ({$bits(sum_t) {lookup_select[k]}} & class_over);
+      lossless_fit_next = lossless_fit_next | (lookup_select[k] && class_fit);
+    end
   end
 
   // A link or pop strobed now moves I after the sums sampled it, so we take its
-  // change of F + E into the decision. Both on one class count as one change,
-  // summed both ways and picked at the end.
+  // change of F + E into the decision. Both on one class count as one change.
+  // Every class works out its own changes from registers, and the strobes and
+  // the request's classes only pick one at the end.
   always_comb begin
-    logic same_class;
-    sum_t pop_excess;
-    sum_t link_excess;
-    sum_t pop_alone;
-    sum_t pop_with_link;
-    same_class  = |(pop_select & link_select);
-    pop_excess  = '0;
-    link_excess = '0;
-    for (int k = 0; k < NumClasses; k++) begin
-      pop_excess  = pop_excess | (pop_select[k] ? sum_t'(flight_excess[k]) : '0);
-      link_excess = link_excess | (link_select[k] ? sum_t'(flight_excess[k]) : '0);
-    end
-    pop_alone = positive_drop(pop_excess, sum_t'(qstate.pop_cells), '0);
-    pop_with_link = positive_drop(pop_excess, sum_t'(qstate.pop_cells), sum_t'(qstate.link_cells));
-    fold_pop_next = '0;
+    fold_pop_next  = '0;
     fold_link_next = '0;
-    // AND-OR again, to keep the two sums apart and the pick behind them
-    if (|(pop_select & lookup_lower)) begin
-      fold_pop_next = ({$bits(sum_t) {same_class}} & pop_with_link) |
-          ({$bits(sum_t) {!same_class}} & pop_alone);
-    end
-    if (|(link_select & lookup_lower) && !same_class) begin
-      fold_link_next = positive_drop(link_excess, '0, sum_t'(qstate.link_cells));
+    for (int k = 0; k < NumClasses; k++) begin
+      sum_t pop_alone;
+      sum_t pop_with_link;
+      sum_t link_alone;
+      logic pop_here;
+      logic link_here;
+      pop_alone = positive_drop(sum_t'(flight_excess[k]), sum_t'(qstate.pop_cells), '0);
+      pop_with_link = positive_drop(sum_t'(flight_excess[k]), sum_t'(qstate.pop_cells),
+                                    sum_t'(qstate.link_cells));
+      link_alone = positive_drop(sum_t'(flight_excess[k]), '0, sum_t'(qstate.link_cells));
+      pop_here = pop_select[k] && lookup_lower[k];
+      link_here = link_select[k] && lookup_lower[k];
+      fold_pop_next = fold_pop_next | ({$bits(sum_t) {pop_here && link_select[k]}} & pop_with_link)
+          | ({$bits(sum_t) {pop_here && !link_select[k]}} & pop_alone);
+      fold_link_next = fold_link_next | ({$bits(sum_t) {link_here && !pop_select[k]}} & link_alone);
     end
   end
 
@@ -421,7 +477,7 @@ module utm_admit
     end else begin
       need <= need_next;
       over_reserve <= over_reserve_next;
-      lossless_fit <= sum_t'(over_headroom[lookup_class]) + sum_t'(adm.req_cells) <= 0;
+      lossless_fit <= lossless_fit_next;
       total_fit <= sum_t'(total) + sum_t'(adm.req_cells) - sum_t'(NumCells) <= 0;
       reach <= reach_pick;
       fold_pop <= fold_pop_next;
@@ -461,9 +517,36 @@ module utm_admit
     end
   end
 
-  // Every pop below the arrival spends slack, lossless classes included
-  assign pop_below = |(pop_select & arrival_below);
-  assign slack_after_pop = slack - sum_t'(qstate.pop_cells);
+  // Every pop below the arrival spends slack, lossless classes included. The
+  // queues below the arrival are registered a cycle after the request is
+  // taken, which is still ahead of any run, so the pop's queue indexes them
+  // directly instead of going through the map.
+  logic [NumQueues-1:0] queue_below;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_below <= '0;
+    end else begin
+      for (int q = 0; q < NumQueues; q++) begin
+        queue_below[q] <= |(queue_select[q] & arrival_below);
+      end
+    end
+  end
+
+  assign pop_below = qstate.pop_done && queue_below[qstate.pop_queue];
+  // The pop's cells reach only the low bits of the slack, so the high bits
+  // take the borrow out of them from a decrement made ahead
+  localparam int unsigned SlackLowWidth = PktCellsWidth;
+
+  logic [SlackLowWidth:0] slack_low_after;
+  logic [$bits(sum_t)-SlackLowWidth-1:0] slack_high_less;
+
+  assign slack_low_after = {1'b0, slack[SlackLowWidth-1:0]} - {1'b0, qstate.pop_cells};
+  assign slack_high_less = slack[$bits(sum_t)-1:SlackLowWidth] - 1'b1;
+  assign slack_after_pop = {
+    slack_low_after[SlackLowWidth] ? slack_high_less : slack[$bits(sum_t)-1:SlackLowWidth],
+    slack_low_after[SlackLowWidth-1:0]
+  };
 
   // Control
   always_comb begin
@@ -580,30 +663,33 @@ module utm_admit
 
   assign early = accept && lookup_pushout;
 
+  // Every link waits in the cycle a request is taken, whatever its class. The
+  // class lookup of the request is too slow for the link grant of the queue
+  // manager, and one cycle of waiting is within the link's window. A request
+  // is taken only while we are idle, so the holds of a decision or run never
+  // meet it, and neither hold waits for the lookup.
+  logic hold_lower;
+
+  assign hold_lower = (state == Decide && arrival_pushout) || state == Run;
+  assign cls.link_hold = hold_lower ? arrival_lower : {NumClasses{accept}};
+  assign cls.slack_active = early || hold_lower;
+  // The arrival's class for the queue manager comes from its one-hot copy,
+  // which carries far less load than the class register
+  class_t arrival_class_copy;
+
   always_comb begin
-    cls.link_hold = '0;
-    cls.slack_active = 1'b0;
-    cls.slack_class = arrival_class;
-    cls.slack_cells = '0;
-    // Every link waits in the cycle a request is taken, whatever its class. The
-    // class lookup of the request is too slow for the link grant of the queue
-    // manager, and one cycle of waiting is within the link's window.
-    if (accept) begin
-      cls.link_hold = '1;
-    end
-    if (early) begin
-      cls.slack_active = 1'b1;
-      cls.slack_class  = lookup_class;
-    end else if ((state == Decide && arrival_pushout) || state == Run) begin
-      cls.link_hold = arrival_lower;
-      cls.slack_active = 1'b1;
-    end
-    // The pop checked last cycle shows up only now, so we take it out at once.
-    // The select sits after the subtract to keep the class lookup off the carry chain.
-    if (state == Run) begin
-      cls.slack_cells = (CountWidth + 1)'(pop_below ? slack_after_pop : slack);
+    arrival_class_copy = '0;
+    for (int k = 0; k < NumClasses; k++) begin
+      arrival_class_copy = arrival_class_copy | (arrival_select[k] ? class_t'(k) : '0);
     end
   end
+
+  assign cls.slack_class = accept ? lookup_class : arrival_class_copy;
+
+  // The pop checked last cycle shows up only now, so we take it out at once.
+  // The select sits after the subtract to keep the class lookup off the carry chain.
+  assign cls.slack_cells = (state == Run) ? (CountWidth + 1)'(pop_below ? slack_after_pop : slack) :
+      '0;
 
   assign cls.walk_guard = walk_guard;
   assign cls.walk_queue = walk_queue;

@@ -27,6 +27,7 @@ module utm_admit_counters
     input logic                        accept,
     input logic                        rebase,
     input logic                        run_middle,
+    input logic                        run_done,
     input logic                        charge,
     input logic                        run_next,
     input logic                        decide_next,
@@ -95,6 +96,20 @@ module utm_admit_counters
     return level[0] + level[1];
   endfunction
 
+  // a + b as two half-width sums, the high half summed for both carries and
+  // picked by the carry of the low half, which halves the carry chain
+  localparam int unsigned SplitLow = $bits(sum_t) / 2;
+
+  function automatic sum_t split_add(sum_t a, sum_t b);
+    logic [SplitLow:0] low;
+    logic [$bits(sum_t)-SplitLow-1:0] high;
+    logic [$bits(sum_t)-SplitLow-1:0] high_carry;
+    low = {1'b0, a[SplitLow-1:0]} + {1'b0, b[SplitLow-1:0]};
+    high = a[$bits(sum_t)-1:SplitLow] + b[$bits(sum_t)-1:SplitLow];
+    high_carry = a[$bits(sum_t)-1:SplitLow] + b[$bits(sum_t)-1:SplitLow] + 1'b1;
+    return {low[SplitLow] ? high_carry : high, low[SplitLow-1:0]};
+  endfunction
+
   // a + b - c - d - late_minus + late_plus, with the two late terms joining the
   // carry-save stages last, just ahead of the carry chain. Each subtrahend enters
   // as its complement, and the free low bits of the carry vectors take the ones
@@ -112,7 +127,7 @@ module utm_admit_counters
         sum_t'(1);
     sum[3] = sum[2] ^ carry[2] ^ late_plus;
     carry[3] = ((sum[2] & carry[2]) | (sum[2] & late_plus) | (carry[2] & late_plus)) << 1;
-    return sum[3] + carry[3];
+    return split_add(sum[3], carry[3]);
   endfunction
 
   // Claims and what each class keeps. The claim of a class on the buffer is
@@ -166,10 +181,18 @@ module utm_admit_counters
   logic [NumClasses-1:0] charge_enable;
   logic [NumClasses-1:0] victim_enable;
   logic [NumClasses-1:0] apply_enable;
+  logic [NumClasses-1:0] charge_now;
+  logic [NumClasses-1:0] charge_at_end;
+  logic [NumClasses-1:0] apply_now;
+  logic [NumClasses-1:0] apply_at_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       charge_enable <= '0;
+      charge_now    <= '0;
+      charge_at_end <= '0;
+      apply_now     <= '0;
+      apply_at_end  <= '0;
       victim_enable <= '0;
       apply_enable  <= '0;
     end else begin
@@ -179,9 +202,22 @@ module utm_admit_counters
         // merging the copies back into one register
         victim_enable[k] <= run_next && arrival_lower[k];
         apply_enable[k]  <= !decide_next && pending_next[k] != '0;
+        // The same split by whether a run goes on, which holds both until it ends
+        charge_now[k]    <= arrival_select[k] && charge && !run_next;
+        charge_at_end[k] <= arrival_select[k] && charge && run_next;
+        apply_now[k]     <= !decide_next && pending_next[k] != '0 && !run_next;
+        apply_at_end[k]  <= !decide_next && pending_next[k] != '0 && run_next;
       end
     end
   end
+
+  // Change of I by a link (falls), a pop (rises) or both, by strobes bits
+  sum_t change[4];
+
+  assign change[0] = '0;
+  assign change[1] = -sum_t'(qstate.link_cells);
+  assign change[2] = sum_t'(qstate.pop_cells);
+  assign change[3] = sum_t'(qstate.pop_cells) - sum_t'(qstate.link_cells);
 
   always_comb begin
     for (int k = 0; k < NumClasses; k++) begin
@@ -190,8 +226,6 @@ module utm_admit_counters
       count_t victim;
       count_t applied;
       count_t credited;
-      count_t linked;
-      count_t popped;
       count_t linked_late;
       count_t popped_late;
       count_t reserve_new;
@@ -201,6 +235,9 @@ module utm_admit_counters
       count_t occupancy_step;
       count_t occupancy_victim;
       count_t in_flight_sum;
+      sum_t strobe_change;
+      sum_t charged_held;
+      sum_t applied_held;
       excess_t excess_step;
       excess_t excess_victim;
       excess_t excess_rebase;
@@ -234,8 +271,6 @@ module utm_admit_counters
                   count_t'(release_credit.cells) : '0) +
           ((discard_credit.valid && discard_credit.klass == class_t'(k)) ?
            count_t'(discard_credit.cells) : '0);
-      linked = link_select[k] ? count_t'(qstate.link_cells) : '0;
-      popped = pop_select[k] ? count_t'(qstate.pop_cells) : '0;
       linked_late = link_select_late[k] ? count_t'(link_cells_late) : '0;
       popped_late = pop_select_late[k] ? count_t'(pop_cells_late) : '0;
 
@@ -252,23 +287,30 @@ module utm_admit_counters
       excess_step = excess[k] + own - excess_t'(victim) - excess_t'(applied);
       over_headroom_step = over_headroom[k] + headroom_t'(own) - headroom_t'(victim) -
           headroom_t'(applied);
-      // I itself takes one sum, with the hold of a request or a run gating its
-      // own operands, since the class lookups of the strobes arrive later still
-      in_flight_sum = count_t'(late_sum(
-        sum_t'(in_flight[k]),
-        pick_wait ? '0 : sum_t'(charged),
-        pick_wait ? '0 : sum_t'(applied),
-        '0,
-        sum_t'(linked),
-        sum_t'(popped)
-      ));
+      // The charge and the credits move I unless a request is taken or a run
+      // goes on. A charge never meets a request, and the end of a run reaches
+      // only the enables that were set for it, to keep its load small.
+      charged_held = (charge_now[k] || (charge_at_end[k] && run_done)) ? sum_t'(arrival_cells) : '0;
+      applied_held = ((apply_now[k] && !accept) || (apply_at_end[k] && run_done)) ?
+          sum_t'(pending[k]) : '0;
+
+      // I moves by the link and pop strobed now, as one operand picked from
+      // three changes summed ahead for every class, which joins the sums last
+      strobe_change = '0;
+      for (int strobes = 1; strobes < 4; strobes++) begin
+        strobe_change = strobe_change |
+            ({$bits(sum_t) {(link_select[k] == strobes[0]) && (pop_select[k] == strobes[1])}} &
+             change[strobes]);
+      end
+      in_flight_sum = count_t
+          '(late_sum(sum_t'(in_flight[k]), charged_held, applied_held, '0, '0, strobe_change));
       flight_excess_sum = excess_t'(late_sum(
         rebase ? sum_t'(in_flight[k]) : sum_t'(flight_excess[k]),
-        pick_wait ? '0 : sum_t'(charged),
-        pick_wait ? '0 : sum_t'(applied),
+        charged_held,
+        applied_held,
         rebase ? sum_t'(shadow_pool[k].reserve) : '0,
-        sum_t'(linked),
-        sum_t'(popped)
+        '0,
+        strobe_change
       ));
       in_flight_late_step = in_flight_late[k] + charged - applied - linked_late + popped_late;
       flight_excess_late_step = flight_excess_late[k] + excess_t'(charged) - excess_t'(applied) -

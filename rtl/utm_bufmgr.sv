@@ -160,7 +160,8 @@ module utm_bufmgr
     end
   end
 
-  // Prefetch sources
+  // Prefetch sources: the fresh-cell counter first, then the list head, whose
+  // link is read only in a cycle that dequeue leaves the RAM idle
   assign fresh_left = (fresh_count != count_t'(NumCells));
   assign list_single = list_valid && (list_head == list_tail);
   assign prefetch_room = ({1'b0, prefetch_count} + {{PrefetchCountWidth{1'b0}}, fetch_pending})

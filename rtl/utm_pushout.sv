@@ -67,6 +67,7 @@ module utm_pushout
   queue_t victim_queue;
   logic [NumQueues-1:0] stage_empties;
   class_t victim_class;
+  logic [NumClasses-1:0] victim_select;
   cell_t victim_cell;
   pkt_cells_t victim_cells;
   diff_t victim_gain;
@@ -117,24 +118,38 @@ module utm_pushout
   // class of all, if the arrival may evict from it, is also the lowest of its own.
   assign class_mask = (po.decide || decided || run) ? po.victim_classes : '1;
 
-  // The victim's class searches from the victim's queue, picked from registers
-  // ahead of the search, so the adjustment adds nothing behind it.
+  // The victim's class also searches from the victim's queue, apart from the
+  // search from its pointer, so the adjustment only picks between the two.
+  logic [NumQueues-1:0] victim_queues;
+  queue_t victim_next;
+  logic victim_positive;
+
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
       nonempty_view[q] = qstate.nonempty[q] && !stage_empties[q];
     end
     for (int k = 0; k < NumClasses; k++) begin
-      victim_here[k] = adjust && victim_class == class_t'(k);
       for (int q = 0; q < NumQueues; q++) begin
         class_queues[k][q] = nonempty_view[q] && cls.queue_class[q] == class_t'(k);
       end
-      class_next[k] = next_queue(class_queues[k], victim_here[k] ? victim_queue : last_queue[k]);
+    end
+    victim_queues = '0;
+    for (int k = 0; k < NumClasses; k++) begin
+      victim_queues = victim_queues | (victim_select[k] ? class_queues[k] : '0);
+    end
+    victim_next = next_queue(victim_queues, victim_queue);
+    victim_positive = excess_after > 0;
+    for (int k = 0; k < NumClasses; k++) begin
+      victim_here[k] = adjust && victim_select[k];
+      class_next[k] = victim_here[k] ? victim_next : next_queue(class_queues[k], last_queue[k]);
       excess_now[k] = victim_here[k] ? excess_after : po.excess[k];
-      positive[k]   = class_mask[k] && (|class_queues[k]) && excess_now[k] > 0;
+      positive[k] = class_mask[k] && (|class_queues[k]) &&
+          (victim_here[k] ? victim_positive : po.excess[k] > 0);
     end
   end
 
-  // Lowest positive class
+  // The candidate is the lowest allowed class whose term of E is positive, and
+  // its next non-empty queue after the last victim queue of that class
   logic   found_next;
   class_t class_pick;
 
@@ -258,6 +273,7 @@ module utm_pushout
       stage_empties <= '0;
       decided <= 1'b0;
       victim_class <= '0;
+      victim_select <= '0;
       victim_cell <= '0;
       victim_cells <= '0;
       victim_gain <= '0;
@@ -289,8 +305,11 @@ module utm_pushout
       end
 
       if (unlink.valid && !requested) begin
-        victim_queue       <= candidate_queue;
-        victim_class       <= candidate_class;
+        victim_queue <= candidate_queue;
+        victim_class <= candidate_class;
+        for (int k = 0; k < NumClasses; k++) begin
+          victim_select[k] <= candidate_class == class_t'(k);
+        end
         victim_cell        <= qstate.tail[candidate_queue];
         victim_cells       <= pkt_cells_t'(offer_whole + offer_part);
         victim_gain        <= offer_gain;

@@ -100,6 +100,7 @@ module utm_qmgr
   logic                       stage_single_after_pop;
   logic                       stage_popped;
   queue_t                     stage_queue;
+  logic       [NumQueues-1:0] stage_select;
   cell_t                      stage_first;
   len_t                       stage_length;
   desc_t                      stage_forward_data;
@@ -246,6 +247,9 @@ module utm_qmgr
       stage_unlink <= !read_pick_pop;
       stage_after_pop <= !read_pick_pop && unlink_after_pop;
       stage_queue <= read_pick_pop ? pop_queue : unlink_queue;
+      for (int q = 0; q < NumQueues; q++) begin
+        stage_select[q] <= (read_pick_pop ? pop_queue : unlink_queue) == queue_t'(q);
+      end
       stage_first <= read_addr;
       stage_length <= read_pick_pop ? head_length[pop_queue] : tail_length[unlink_queue];
       stage_cells <= read_pick_pop ? pop_cells : cells_of(tail_length[unlink_queue]);
@@ -279,32 +283,37 @@ module utm_qmgr
   assign stage_accepted = stage_allowed && (stage_unlink ? unlink.confirm : pop_fits);
 
   assign read_desc = (ram_rd_data & ~stage_forward_mask) | (stage_forward_data & stage_forward_mask);
-  assign stage_pop_done = stage_valid && !stage_unlink && stage_accepted;
-  assign stage_unlink_done = stage_valid && stage_unlink && stage_accepted;
+  // Each outcome takes only its own check, so the late pop check never
+  // reaches the registers that only an unlink changes
+  assign stage_pop_done = stage_valid && !stage_unlink && stage_allowed && pop_fits;
+  assign stage_unlink_done = stage_valid && stage_unlink && stage_allowed && unlink.confirm;
 
   // Queue registers
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
     logic   link_here;
     logic   pop_here;
     logic   unlink_here;
-    logic   busy_here;
-    count_t pkt_count_step;
-    count_t cell_count_step;
+    logic   held_here;
+    count_t pkt_count_up;
+    count_t pkt_count_down;
+    count_t cell_count_up;
+    count_t cell_count_down;
 
     assign link_here = link_go && (link_queue == queue_t'(q));
-    assign pop_here = stage_pop_done && (stage_queue == queue_t'(q));
-    assign unlink_here = stage_unlink_done && (stage_queue == queue_t'(q));
+    assign pop_here = stage_pop_done && stage_select[q];
+    assign unlink_here = stage_unlink_done && stage_select[q];
 
-    // A queue held by its descriptor cycle can only shrink and any other can
-    // only grow, so the step is known before the grant, which then only
-    // chooses whether to take it.
-    assign busy_here = busy && (busy_queue == queue_t'(q));
-    assign pkt_count_step = busy_here ? pkt_count[q] - 1'b1 : pkt_count[q] + 1'b1;
-    assign cell_count_step = busy_here ? cell_count[q] - count_t'(stage_cells) :
-        cell_count[q] + count_t'(link_cells);
+    // A link and a pop or unlink never meet on one queue, and a queue held by
+    // its descriptor cycle can only shrink. So every new value is picked by
+    // early state (the hold, the queue being empty, the unlink's confirm), and
+    // the late grant and pop check reach only the enables. The picks are AND-OR
+    // to keep synthesis from folding them back in front of one shared sum.
+    assign held_here = busy && stage_select[q];
+    assign pkt_count_up = pkt_count[q] + 1'b1;
+    assign pkt_count_down = pkt_count[q] - 1'b1;
+    assign cell_count_up = cell_count[q] + count_t'(link_cells);
+    assign cell_count_down = cell_count[q] - count_t'(stage_cells);
 
-    // The head and the tail each take their own enable, so the late pop
-    // slack check reaches only the registers a pop can change.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         head[q]        <= '0;
@@ -316,17 +325,19 @@ module utm_qmgr
         nonempty[q]    <= 1'b0;
       end else begin
         if ((link_here && !nonempty[q]) || (pop_here && !stage_single)) begin
-          head[q]        <= link_here ? qlink.first : read_desc.next;
-          head_length[q] <= link_here ? qlink.length : read_desc.next_length;
+          head[q]        <= nonempty[q] ? read_desc.next : qlink.first;
+          head_length[q] <= nonempty[q] ? read_desc.next_length : qlink.length;
         end
         if (link_here || (unlink_here && !stage_single)) begin
-          tail[q]        <= link_here ? qlink.first : read_desc.prev;
-          tail_length[q] <= link_here ? qlink.length : read_desc.prev_length;
+          tail[q]        <= held_here ? read_desc.prev : qlink.first;
+          tail_length[q] <= held_here ? read_desc.prev_length : qlink.length;
         end
         if (link_here || pop_here || unlink_here) begin
-          pkt_count[q]  <= pkt_count_step;
-          cell_count[q] <= cell_count_step;
-          nonempty[q]   <= link_here || !stage_single;
+          pkt_count[q] <= ({CountWidth{!held_here}} & pkt_count_up) |
+              ({CountWidth{held_here}} & pkt_count_down);
+          cell_count[q] <= ({CountWidth{!held_here}} & cell_count_up) |
+              ({CountWidth{held_here}} & cell_count_down);
+          nonempty[q] <= !held_here || !stage_single;
         end
       end
     end
@@ -434,27 +445,47 @@ module utm_qmgr
     end
   end
 
-  // Descriptor storage
+  // The write queue holds its oldest write while either candidate read wants
+  // that cell. Every queue's ends are compared with it ahead of the request,
+  // so the late queue numbers pick a flag and not an address.
+  cell_t oldest_addr;
+  logic [1:0] read_at_oldest;
+  logic [NumQueues-1:0] head_at_oldest;
+  logic [NumQueues-1:0] tail_at_oldest;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      head_at_oldest[q] = head[q] == oldest_addr;
+      tail_at_oldest[q] = tail[q] == oldest_addr;
+    end
+  end
+
+  assign read_at_oldest[0] = unlink.valid && tail_at_oldest[unlink_queue];
+  assign read_at_oldest[1] = pop.valid && head_at_oldest[pop_queue];
+
+  // Descriptor storage. Pending writes are forwarded to the reads, so every
+  // operation sees the lists as the previous one left them.
   utm_qmgr_wbuf #(
       .Depth    (WriteDepth),
       .AddrWidth(CellWidth),
       .Width    (DescWidth)
   ) u_wbuf (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid  (write_valid),
-      .push_addr   (write_addr),
-      .push_data   (write_data),
-      .push_mask   (write_mask),
-      .room_for_two(write_room),
-      .read_valid  ({pop.valid, unlink.valid}),
-      .read_addr   (candidate_addr),
-      .forward_data(forward_data),
-      .forward_mask(forward_mask),
-      .ram_wr_en   (ram_wr_en),
-      .ram_wr_addr (ram_wr_addr),
-      .ram_wr_data (ram_wr_data),
-      .ram_wr_mask (ram_wr_mask)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_valid    (write_valid),
+      .push_addr     (write_addr),
+      .push_data     (write_data),
+      .push_mask     (write_mask),
+      .room_for_two  (write_room),
+      .read_at_oldest(read_at_oldest),
+      .read_addr     (candidate_addr),
+      .oldest_addr   (oldest_addr),
+      .forward_data  (forward_data),
+      .forward_mask  (forward_mask),
+      .ram_wr_en     (ram_wr_en),
+      .ram_wr_addr   (ram_wr_addr),
+      .ram_wr_data   (ram_wr_data),
+      .ram_wr_mask   (ram_wr_mask)
   );
 
   utm_ram_1r1w #(

@@ -14,11 +14,13 @@ module utm_qmgr_wbuf #(
     input  logic [    Width-1:0] push_mask   [2],
     output logic                 room_for_two,
 
-    // Two candidate reads, either of which may be issued this cycle
-    input  logic [          1:0] read_valid,
-    input  logic [AddrWidth-1:0] read_addr   [2],
-    output logic [    Width-1:0] forward_data[2],
-    output logic [    Width-1:0] forward_mask[2],
+    // Two candidate reads, either of which may be issued this cycle, and
+    // whether each would read the cell of the oldest entry
+    input  logic [          1:0] read_at_oldest,
+    input  logic [AddrWidth-1:0] read_addr     [2],
+    output logic [AddrWidth-1:0] oldest_addr,
+    output logic [    Width-1:0] forward_data  [2],
+    output logic [    Width-1:0] forward_mask  [2],
 
     // RAM write port
     output logic                 ram_wr_en,
@@ -27,72 +29,84 @@ module utm_qmgr_wbuf #(
     output logic [    Width-1:0] ram_wr_mask
 );
 
-  // Entries shift towards slot 0, which is the oldest, so no read goes
-  // through a pointer
-  logic [AddrWidth-1:0] entry_addr     [Depth];
-  logic [    Width-1:0] entry_data     [Depth];
-  logic [    Width-1:0] entry_mask     [Depth];
-  logic [    Depth-1:0] entry_valid;
-  logic                 drain;
-  logic [          1:0] read_at_oldest;
+  // A ring of entries. A drain moves only the read pointer, so the late hold
+  // of the oldest write never reaches the entries themselves. Depth is a power
+  // of two, so the pointers wrap by themselves.
+  localparam int unsigned PtrWidth = $clog2(Depth);
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
 
-  assign room_for_two = !entry_valid[Depth-2];
+  logic [ AddrWidth-1:0] entry_addr  [Depth];
+  logic [     Width-1:0] entry_data  [Depth];
+  logic [     Width-1:0] entry_mask  [Depth];
+  logic [  PtrWidth-1:0] read_ptr;
+  logic [  PtrWidth-1:0] write_ptr;
+  logic [  PtrWidth-1:0] write_next;
+  logic [CountWidth-1:0] count;
+  logic [     Depth-1:0] entry_valid;
+  logic                  drain;
+
+  // Valid entries, oldest first, for the checker
+  always_comb begin
+    for (int age = 0; age < Depth; age++) begin
+      entry_valid[age] = CountWidth'(age) < count;
+    end
+  end
+
+  assign room_for_two = count <= CountWidth'(Depth - 2);
 
   // A write to the cell being read waits one cycle, because the RAM would
   // return undefined data. Forwarding covers the read meanwhile. We hold it
   // for either requested read, whichever is granted, to keep the grant off
   // the write port.
-  assign read_at_oldest[0] = read_valid[0] && (read_addr[0] == entry_addr[0]);
-  assign read_at_oldest[1] = read_valid[1] && (read_addr[1] == entry_addr[0]);
-  assign drain = entry_valid[0] && !(|read_at_oldest);
+  assign oldest_addr = entry_addr[read_ptr];
+  assign drain = (count != '0) && !(|read_at_oldest);
 
   assign ram_wr_en = drain;
-  assign ram_wr_addr = entry_addr[0];
-  assign ram_wr_data = entry_data[0];
-  assign ram_wr_mask = entry_mask[0];
+  assign ram_wr_addr = entry_addr[read_ptr];
+  assign ram_wr_data = entry_data[read_ptr];
+  assign ram_wr_mask = entry_mask[read_ptr];
 
-  // Shift out the drained entry, then fill the first free slots
-  logic [Depth-1:0] kept_valid;
-  logic [Depth-1:0] first_free;
+  // The count's sums are made from the register alone, and the pushes and the
+  // drain, which come late, pick one
+  logic [CountWidth-1:0] count_next;
 
   always_comb begin
-    for (int slot = 0; slot < Depth; slot++) begin
-      kept_valid[slot] = drain ? ((slot + 1 < Depth) && entry_valid[(slot+1)%Depth]) :
-          entry_valid[slot];
+    logic [CountWidth-1:0] count_step[4];
+    logic [1:0] step;
+    for (int i = 0; i < 4; i++) begin
+      count_step[i] = count + CountWidth'(i) - 1'b1;
     end
-    for (int slot = 0; slot < Depth; slot++) begin
-      first_free[slot] = !kept_valid[slot] && (slot == 0 || kept_valid[(slot+Depth-1)%Depth]);
-    end
+    step = 2'(push_valid[0]) + 2'(push_valid[1]) + 2'(!drain);
+    count_next = count_step[step];
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      entry_valid <= '0;
+      read_ptr  <= '0;
+      write_ptr <= '0;
+      count     <= '0;
     end else begin
-      for (int slot = 0; slot < Depth; slot++) begin
-        entry_valid[slot] <= kept_valid[slot] || (first_free[slot] && push_valid[0]) ||
-            (slot > 0 && first_free[(slot+Depth-1)%Depth] && push_valid[1]);
-      end
+      read_ptr <= read_ptr + PtrWidth'(drain);
+      write_ptr <= write_ptr + PtrWidth'(push_valid[0]) + PtrWidth'(push_valid[1]);
+      count <= count_next;
     end
   end
 
+  // A free slot takes the write offered whether it is pushed or not, so the
+  // grant behind push_valid reaches only the pointers. A push only comes with
+  // room for two, so it never needs the slot a drain frees in the same cycle.
+  assign write_next = write_ptr + 1'b1;
+
   always_ff @(posedge clk) begin
-    for (int slot = 0; slot < Depth; slot++) begin
-      if (kept_valid[slot]) begin
-        if (drain && slot + 1 < Depth) begin
-          entry_addr[slot] <= entry_addr[(slot+1)%Depth];
-          entry_data[slot] <= entry_data[(slot+1)%Depth];
-          entry_mask[slot] <= entry_mask[(slot+1)%Depth];
-        end
-      end else if (first_free[slot] && push_valid[0]) begin
-        entry_addr[slot] <= push_addr[0];
-        entry_data[slot] <= push_data[0];
-        entry_mask[slot] <= push_mask[0];
-      end else if (slot > 0 && first_free[(slot+Depth-1)%Depth] && push_valid[1]) begin
-        entry_addr[slot] <= push_addr[1];
-        entry_data[slot] <= push_data[1];
-        entry_mask[slot] <= push_mask[1];
-      end
+    if (count <= CountWidth'(Depth - 1)) begin
+      entry_addr[write_ptr] <= push_addr[0];
+      entry_data[write_ptr] <= push_data[0];
+      entry_mask[write_ptr] <= push_mask[0];
+    end
+    if (count <= CountWidth'(Depth - 2)) begin
+      entry_addr[write_next] <= push_addr[1];
+      entry_data[write_next] <= push_data[1];
+      entry_mask[write_next] <= push_mask[1];
     end
   end
 
@@ -101,8 +115,10 @@ module utm_qmgr_wbuf #(
     always_comb begin
       forward_data[port] = '0;
       forward_mask[port] = '0;
-      for (int slot = 0; slot < Depth; slot++) begin
-        if (entry_valid[slot] && (entry_addr[slot] == read_addr[port])) begin
+      for (int age = 0; age < Depth; age++) begin
+        logic [PtrWidth-1:0] slot;
+        slot = read_ptr + PtrWidth'(age);
+        if (entry_valid[age] && (entry_addr[slot] == read_addr[port])) begin
           forward_data[port] = (forward_data[port] & ~entry_mask[slot]) |
               (entry_data[slot] & entry_mask[slot]);
           forward_mask[port] = forward_mask[port] | entry_mask[slot];

@@ -221,6 +221,8 @@ module utm_regs
   end
 
   // Write strobes
+  // Writes wait for the second access cycle, once the decode has decided
+  // whether the access ends with PSLVERR
   assign write_ok = state == AccessFinish && access_write && !access_error;
   assign write_global = write_ok && hit_global;
   assign write_class = write_ok && hit_class;
@@ -294,16 +296,49 @@ module utm_regs
     end
   end
 
-  // Event counters
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      length_errors  <= '0;
-      class_mismatch <= '0;
-    end else begin
-      length_errors  <= length_errors + 32'({1'b0, stat.len_drop} + {1'b0, stat.discard});
-      class_mismatch <= class_mismatch + 32'(stat.mismatch);
-    end
-  end
+  // Event counters, each split in halves with the carry between them
+  // registered, as a 32-bit carry chain behind the strobes is too long
+  localparam int unsigned EventLowWidth = 16;
+
+  logic [31-EventLowWidth:0] length_errors_high;
+  logic                      length_errors_carry;
+  logic [ EventLowWidth-1:0] length_errors_low;
+  logic [31-EventLowWidth:0] class_mismatch_high;
+  logic                      class_mismatch_carry;
+  logic [ EventLowWidth-1:0] class_mismatch_low;
+
+  utm_stat_counter #(
+      .Width   (32),
+      .LowWidth(EventLowWidth),
+      .IncWidth(2)
+  ) u_length_errors (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inc  ({1'b0, stat.len_drop} + {1'b0, stat.discard}),
+      .high (length_errors_high),
+      .carry(length_errors_carry),
+      .low  (length_errors_low)
+  );
+
+  utm_stat_counter #(
+      .Width   (32),
+      .LowWidth(EventLowWidth),
+      .IncWidth(1)
+  ) u_class_mismatch (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inc  (stat.mismatch),
+      .high (class_mismatch_high),
+      .carry(class_mismatch_carry),
+      .low  (class_mismatch_low)
+  );
+
+  assign length_errors = {
+    length_errors_high + (32 - EventLowWidth)'(length_errors_carry), length_errors_low
+  };
+  assign class_mismatch = {
+    class_mismatch_high + (32 - EventLowWidth)'(class_mismatch_carry), class_mismatch_low
+  };
 
   // High-water marks
   // A restart loads the occupancy of the cycle after the HWM_CLEAR write, so

@@ -236,9 +236,11 @@ module utm_regs_config
     end
   end
 
-  // The check sees a shadow write three cycles after its write edge, and the
-  // register block decides the next COMMIT four cycles after that edge at the
-  // earliest. Adding a stage here would let a COMMIT miss the write before it.
+  // A COMMIT is refused when the reserves and lossless headrooms of the shadow
+  // overfill the buffer. The check sees a shadow write three cycles after its
+  // write edge, and the register block decides the next COMMIT four cycles
+  // after that edge at the earliest. Adding a stage here would let a COMMIT
+  // miss the write before it.
   assign need_total = need_low + need_high;
   assign over = need_total > SumWidth'(NumCells);
   assign commit_accept = commit && !over;

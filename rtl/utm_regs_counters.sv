@@ -47,7 +47,8 @@ module utm_regs_counters
     logic [1:0] drop_inc;
     logic       push_inc;
 
-    // Events of this queue
+    // Events of this queue, counted in the cycle they occur, so a drop count
+    // can rise by three at once
     assign enq_inc = qstate.link_done && qstate.link_queue == queue_t'(q);
     assign push_inc = qstate.unlink_done && qstate.unlink_queue == queue_t'(q);
     assign drop_inc = 2'(stat.len_drop && stat.len_drop_queue == queue_t'(q))

@@ -12,9 +12,19 @@ module utm_stat_counter #(
     output logic [      LowWidth-1:0] low
 );
 
+  // The increment reaches only the bottom part of the low half, and the top
+  // part takes its carry from an increment made ahead
+  localparam int unsigned BottomWidth = LowWidth / 2;
+  localparam int unsigned TopWidth = LowWidth - BottomWidth;
+
+  logic [BottomWidth:0] bottom_sum;
+  logic [TopWidth:0] top_up;
   logic [LowWidth:0] low_sum;
 
-  assign low_sum = {1'b0, low} + (LowWidth + 1)'(inc);
+  assign bottom_sum = {1'b0, low[BottomWidth-1:0]} + (BottomWidth + 1)'(inc);
+  assign top_up = {1'b0, low[LowWidth-1:BottomWidth]} + 1'b1;
+  assign low_sum = bottom_sum[BottomWidth] ? {top_up, bottom_sum[BottomWidth-1:0]} :
+      {1'b0, low[LowWidth-1:BottomWidth], bottom_sum[BottomWidth-1:0]};
 
   // The count is {high + carry, low}. The carry reaches the high half one
   // cycle late, which cannot lose a carry because the low half needs far more

@@ -53,6 +53,9 @@ module utm_sync_fifo #(
     staged_after_pop = 2'(head_valid) + 2'(spare_valid) + 2'(read_pending) - 2'(pop);
   end
 
+  // A push into an empty FIFO goes straight to the output stage. A push into a
+  // full one is not allowed, and a RAM read is issued only when its data is
+  // sure to find a free place in the output stage.
   assign bypass = push && (ram_count == '0) && !read_pending && (staged_after_pop < 2'd2);
   assign ram_write = push && !bypass;
   assign read_issue = (ram_count != '0) && (staged_after_pop <= 2'd1);
