@@ -1,11 +1,8 @@
-// Per-class pools, admission decisions, pause and the ingress side of COMMIT
-//
-// The class counters and the sums F and F + E(c) live in utm_admit_counters,
-// as registered terms. A request taken in cycle A is prepared in A (its shared
-// need, F + E of its class and the queue operations not yet in that sum) and
-// decided in A+1, then answered in A+2 or by the last victim of its run, so a
-// one-victim run answers in A+3 and the next request is taken in A+4. Between
-// arrivals we apply a commit: pools first, then one queue per cycle.
+// Admission decides every arrival against the per-class pools and drives the
+// pause vector. A request is prepared in the cycle it is taken and decided in
+// the next, and a pushout arrival that does not fit starts a run of evictions.
+// Between arrivals we apply a commit, the pools first and then the map one
+// queue per cycle.
 module utm_admit
   import utm_pkg::*;
 (

@@ -1,10 +1,7 @@
-// Class counters of admission, with the free space F and F + E(c) of every class
-//
-// We keep O, I, their differences against the pools, max(O, R) and max(I, R) as
-// registers moved by the same deltas, so F and F + E(c) are plain sums of
-// registered terms, ready one cycle behind the counters. Credits wait in a
-// pending count until admission is between decisions, the victims of a run are
-// taken off at once, and a rebase restarts the differences against the new pools.
+// Class counters of admission, with the free space F and F + E(c) of every
+// class. We move O, I and their differences against the pools by the same
+// deltas, so F and F + E(c) are plain sums of registered terms, one cycle
+// behind the counters.
 module utm_admit_counters
   import utm_pkg::*;
 (

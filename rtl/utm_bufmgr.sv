@@ -1,12 +1,7 @@
-// Cell free list, cell link RAM and free-cell prefetch
-//
-// We keep the free cells as one list threaded through the cell link RAM, plus
-// a fresh-cell counter that hands out every cell once after reset, so the
-// block needs no init walk. A small prefetch FIFO keeps free cells ready for
-// the writer and refills from the counter, then from the list head, reading
-// the link RAM in cycles that dequeue leaves idle. A packet returns to the
-// free list by a splice that costs one link write, and chain writes always
-// win the write port.
+// Free cell list threaded through the cell link RAM, with a prefetch of free
+// cells for the writer. A fresh-cell counter hands out every cell once after
+// reset, so the block needs no init walk, and a packet returns to the list by
+// a splice of one link write.
 module utm_bufmgr
   import utm_pkg::*;
 (

@@ -1,11 +1,8 @@
-// Ingress: AXI4-Stream slave, length checks, admission requests and buffer writer
-//
-// We check each beat against the declared length as it enters and store it in a
-// 16-beat FIFO tagged first, end and error, swallowing beats that no packet can
-// use. The header of each packet goes into a small ring, from which admission
-// requests are issued one at a time while beats keep arriving. The writer pulls
-// beats at the FIFO head, drops refused packets, and writes admitted ones cell
-// by cell, then links them, or splices them back when their length was wrong.
+// AXI4-Stream ingress: length checks, admission requests and the buffer writer.
+// Beats are checked as they enter and wait in a 16-beat FIFO, while each
+// packet's header goes to admission from a small ring. The writer drops refused
+// packets and writes admitted ones cell by cell, then links them, or splices
+// them back when their length was wrong.
 module utm_ingress
   import utm_pkg::*;
 (

@@ -1,13 +1,8 @@
-// Victim selection and eviction loop of a pushout run
-//
-// We keep a candidate victim ready in every cycle: the lowest allowed class whose
-// term of E is positive, and its next non-empty queue after the last victim queue
-// of that class. In the decision cycle of a pushout arrival we offer the candidate's
-// unlink before the decision is known, and confirm it to qmgr a cycle later only if
-// the run starts. While qmgr reads a victim's descriptor we work out whether it is
-// enough and which victim follows it, so its answer either ends the run or issues the
-// next unlink at once, one victim every two cycles. Accepted victims are credited to
-// admission and spliced to the free list.
+// Victim selection and the eviction loop of a pushout run. We keep a candidate
+// ready in every cycle and offer its unlink in the decision cycle, before the
+// run is known, and it takes effect only if the run starts. Each victim's
+// answer either ends the run or issues the next unlink, one victim every two
+// cycles.
 module utm_pushout
   import utm_pkg::*;
 (

@@ -1,15 +1,8 @@
-// Per-queue doubly linked packet lists and the descriptor RAM
-//
-// We keep the ends, end lengths and counts of every queue in flops, and each
-// packet's neighbours and last cell in the descriptor RAM at its first cell.
-// One operation starts per cycle, an unlink-tail ahead of the round robin of
-// pops and links. A link updates the registers at once and queues two
-// descriptor writes, while a pop or an unlink-tail reads its descriptor and
-// updates the registers a cycle later, holding off other operations on that
-// queue meanwhile. Pending writes are forwarded to the reads, so every
-// operation sees the lists as the previous one left them. A pop is checked
-// against the pushout slack and an unlink against its confirm in that second
-// cycle, the cycle before the strobe.
+// Per-queue doubly linked packet lists, with the ends and counts of every queue
+// in flops and each packet's neighbours in the descriptor RAM at its first
+// cell. One operation starts per cycle, an unlink ahead of pops and links in
+// turn. A link updates the registers at once, while a pop or an unlink reads
+// its descriptor and updates them a cycle later, once its check is known.
 module utm_qmgr
   import utm_pkg::*;
 (

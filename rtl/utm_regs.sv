@@ -1,10 +1,7 @@
-// APB4 registers of the traffic manager
-//
-// We capture each access and decode its address in the setup phase, sample
-// the addressed register in the first access cycle and register the read data
-// in the second, so every access ends with PREADY in the third cycle after its
-// setup. Writes, COMMIT and the clear strobes take effect in that second access
-// cycle, once the decode has decided whether the access ends with PSLVERR.
+// APB4 registers of the traffic manager. An access is decoded in its setup
+// phase, sampled in the first access cycle and answered in the third cycle
+// after the setup, and writes and strobes take effect in the second access
+// cycle.
 module utm_regs
   import utm_pkg::*;
 (

@@ -1,10 +1,6 @@
-// Shadow and active configuration with the COMMIT handshakes
-//
-// Software writes the shadow copy of every field. Admission reads the ingress
-// shadow directly and tells us when it has applied it, while we hold the
-// active egress copy and load it from the shadow in the cycle the scheduler
-// asks. A COMMIT is refused when the reserves and lossless headrooms of the
-// shadow overfill the buffer, a sum we keep pipelined behind the shadow.
+// Shadow and active configuration with the COMMIT handshakes. Admission reads
+// the ingress shadow directly and reports when it has applied it, while we hold
+// the active egress copy and load it when the scheduler asks.
 module utm_regs_config
   import utm_pkg::*;
 (

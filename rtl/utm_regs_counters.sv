@@ -1,10 +1,6 @@
-// Per-queue enqueue, drop and pushout counters with their read sample
-//
-// Every queue has three 40-bit counters that take the events of the queue
-// manager, the ingress and admission in the cycle they occur, so a drop count
-// can rise by three at once. We read a counter in two steps: the selected
-// halves and pending carry are sampled here, and the register block folds the
-// carry in the next cycle, so the read sees one consistent value.
+// Per-queue enqueue, drop and pushout counters of 40 bits with their read
+// sample. The halves and the pending carry of the selected counter are sampled
+// here, and the register block folds the carry in the next cycle.
 module utm_regs_counters
   import utm_pkg::*;
 #(

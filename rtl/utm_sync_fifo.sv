@@ -1,10 +1,6 @@
-// Single-clock FIFO with its head in flops
-//
-// We keep the entries in the RAM wrapper and hide its one-cycle read behind a
-// two-entry output stage, so the head is always a flop and a pop can happen in
-// every cycle. A push into an empty FIFO goes straight to the output stage, and
-// a push into a full one is not allowed. A RAM read is issued only when its
-// data is sure to find a free place there.
+// Single-clock FIFO with its head in flops. The entries sit in the RAM wrapper
+// behind a two-entry output stage, which hides the RAM's read latency so that a
+// pop can happen in every cycle.
 module utm_sync_fifo #(
     parameter int unsigned Width = 8,
     parameter int unsigned Depth = 16,
