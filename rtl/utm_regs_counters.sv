@@ -1,10 +1,6 @@
-// Per-queue enqueue, drop and pushout counters with their read sample
-//
-// Every queue has three 40-bit counters that take the events of the queue
-// manager, the ingress and admission in the cycle they occur, so a drop count
-// can rise by three at once. We read a counter in two steps: the selected
-// halves and pending carry are sampled here, and the register block folds the
-// carry in the next cycle, so the read sees one consistent value.
+// Per-queue enqueue, drop and pushout counters of 40 bits with their read
+// sample. The halves and the pending carry of the selected counter are sampled
+// here, and the register block folds the carry in the next cycle.
 module utm_regs_counters
   import utm_pkg::*;
 #(
@@ -47,7 +43,8 @@ module utm_regs_counters
     logic [1:0] drop_inc;
     logic       push_inc;
 
-    // Events of this queue
+    // Events of this queue, counted in the cycle they occur, so a drop count
+    // can rise by three at once
     assign enq_inc = qstate.link_done && qstate.link_queue == queue_t'(q);
     assign push_inc = qstate.unlink_done && qstate.unlink_queue == queue_t'(q);
     assign drop_inc = 2'(stat.len_drop && stat.len_drop_queue == queue_t'(q))

@@ -1,10 +1,6 @@
-// Single-clock FIFO with its head in flops
-//
-// We keep the entries in the RAM wrapper and hide its one-cycle read behind a
-// two-entry output stage, so the head is always a flop and a pop can happen in
-// every cycle. A push into an empty FIFO goes straight to the output stage, and
-// a push into a full one is not allowed. A RAM read is issued only when its
-// data is sure to find a free place there.
+// Single-clock FIFO with its head in flops. The entries sit in the RAM wrapper
+// behind a two-entry output stage, which hides the RAM's read latency so that a
+// pop can happen in every cycle.
 module utm_sync_fifo #(
     parameter int unsigned Width = 8,
     parameter int unsigned Depth = 16,
@@ -53,6 +49,9 @@ module utm_sync_fifo #(
     staged_after_pop = 2'(head_valid) + 2'(spare_valid) + 2'(read_pending) - 2'(pop);
   end
 
+  // A push into an empty FIFO goes straight to the output stage. A push into a
+  // full one is not allowed, and a RAM read is issued only when its data is
+  // sure to find a free place in the output stage.
   assign bypass = push && (ram_count == '0) && !read_pending && (staged_after_pop < 2'd2);
   assign ram_write = push && !bypass;
   assign read_issue = (ram_count != '0) && (staged_after_pop <= 2'd1);
