@@ -11,7 +11,7 @@ FORMAL_TASKS := $(foreach group,$(FORMAL_GROUPS),$(addprefix $(group)/,$(call fo
 FORMAL_TARGETS := $(addprefix formal-,$(subst /,-,$(FORMAL_TASKS)))
 
 # The longest tasks start first, so that none of them starts last
-FORMAL_FIRST := $(filter formal-progress-bound formal-order-queues formal-order-count \
+FORMAL_FIRST := $(filter formal-progress-bound formal-order-queues formal-order-rules formal-order-count \
   formal-fit-unfit formal-fit-counts,$(FORMAL_TARGETS))
 
 .PHONY: formal $(FORMAL_TARGETS)

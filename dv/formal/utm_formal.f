@@ -11,10 +11,12 @@ utm_env_deq.sv
 utm_env_ingress.sv
 utm_env_writer.sv
 utm_env_qmgr.sv
+utm_env_lists.sv
 +incdir+.
 utm_ghost_pkg.sv
 utm_ghost_cells.sv
 utm_ghost_queues.sv
+utm_ghost_lists.sv
 utm_ghost_egress.sv
 utm_ghost_config.sv
 utm_ghost_admission.sv

@@ -106,6 +106,38 @@ module utm_formal_props
   assert property (@(posedge clk) (!rst_n || (tail_match == '1)));
   order_cells_match :
   assert property (@(posedge clk) (!rst_n || (cells_match == '1)));
+  // The rules that the queue manager stand-in of the fit tasks keeps
+  order_list_rules :
+  assert property (@(posedge clk) (!rst_n || (list_rules == '1)));
+`endif
+
+`ifdef UTM_FORMAL_OWNED
+  // Lemma for the unbounded packet count. Every packet in a queue or on its way
+  // out holds a live first cell of its own in the packet source, so no queue
+  // holds more packets than there are cells and no count wraps.
+  logic [CountWidth+2:0] held_packets;
+  logic [CountWidth+2:0] live_cells;
+
+  always_comb begin
+    held_packets = (CountWidth + 3)'(u_ingress.write_state != 2'd0) + (CountWidth + 3)'(pkt.valid) +
+        (CountWidth + 3)'(u_deq.count) + (CountWidth + 3)'(unlink.done && unlink.accepted) +
+        (CountWidth + 3)'(u_pushout.splicing);
+    for (int q = 0; q < NumQueues; q++) begin
+      held_packets += (CountWidth + 3)'(qstate.pkt_count[q]);
+    end
+    live_cells = (CountWidth + 3)'($countones(u_ingress.live));
+    if (rst_n) begin
+      lemma_owned :
+      assert ((held_packets <= live_cells) && (u_deq.count <= 2'd1) &&
+                            (!(pkt.valid || (u_qmgr.stage_valid && !u_qmgr.stage_unlink)) ||
+                             (u_deq.count == '0)) &&
+                            (!u_deq.offering || (u_deq.count != '0)) &&
+                            (3'(u_ingress.count) + 3'(u_ingress.requesting || u_ingress.waiting) <=
+                             3'd2) && !(u_ingress.requesting && u_ingress.waiting) &&
+                            (u_admit.pending == u_ingress.waiting) &&
+                            !(u_pushout.waiting && u_pushout.splicing));
+    end
+  end
 `endif
 
 `ifdef UTM_FORMAL_EGRESS
@@ -165,6 +197,369 @@ module utm_formal_props
        !adm.resp_admit));
   fit_counts_bounded :
   assert property (@(posedge clk) (!rst_n || counts_bounded));
+`endif
+
+`ifdef UTM_FORMAL_LIST_QMGR
+  // Lemmas for the unbounded fit proofs, on admission's counters against the
+  // packets that the stand-ins hold. Each class's occupancy is the cells of its
+  // packets that are admitted, being written, queued, handed off, read or evicted
+  // and not yet credited, plus its pending credits. In-flight cells leave out
+  // the queued packets, except a link that admission has not yet seen.
+  typedef logic signed [CountWidth+3:0] tally_t;
+
+  logic walk_ok;
+  logic deciding;
+
+  tally_t held_cells[NumClasses];
+  tally_t moving_cells[NumClasses];
+  tally_t queued_cells[NumClasses];
+  tally_t claimed_sum;
+  tally_t occupancy_sum;
+  tally_t pending_sum;
+  logic [NumClasses-1:0] apply_ok;
+  logic [6*NumClasses-1:0] redundant_ok;
+  logic [NumClasses-1:0] occupancy_ok;
+  logic [NumClasses-1:0] in_flight_ok;
+
+  always_comb begin
+    for (int k = 0; k < NumClasses; k++) begin
+      moving_cells[k] = '0;
+      queued_cells[k] = '0;
+      for (int i = 0; i < 2; i++) begin
+        if ((i < int'(u_ingress.count)) && (u_ingress.admitted_class[i] == class_t'(k))) begin
+          moving_cells[k] += tally_t'(cells_of(u_ingress.admitted[i].length));
+        end
+        if ((i < int'(u_deq.count)) && (u_deq.held[i].klass == class_t'(k))) begin
+          moving_cells[k] += tally_t'(cells_of(u_deq.held[i].length));
+        end
+      end
+      if ((u_ingress.write_state != 2'd0) && (u_ingress.writing_class == class_t'(k))) begin
+        moving_cells[k] += tally_t'(cells_of(u_ingress.writing.length));
+      end
+      moving_cells[k] += tally_t'(u_admit.u_counters.pending[k]);
+      for (int q = 0; q < NumQueues; q++) begin
+        if (cls.queue_class[q] == class_t'(k)) begin
+          queued_cells[k] += tally_t'(qstate.cell_count[q]);
+        end
+      end
+      held_cells[k] = moving_cells[k] + queued_cells[k];
+      if (pkt.valid && (pkt.desc.klass == class_t'(k))) begin
+        held_cells[k] += tally_t'(cells_of(pkt.desc.length));
+      end
+      if (unlink.done && unlink.accepted && (u_pushout.victim_class == class_t'(k))) begin
+        held_cells[k] += tally_t'(u_pushout.victim_cells);
+      end
+      if (qstate.link_done && (cls.queue_class[qstate.link_queue] == class_t'(k))) begin
+        moving_cells[k] += tally_t'(qstate.link_cells);
+      end
+      occupancy_ok[k] = tally_t'(u_admit.u_counters.occupancy[k]) == held_cells[k];
+      in_flight_ok[k] = tally_t'(u_admit.u_counters.in_flight[k]) == moving_cells[k];
+    end
+  end
+
+  // Legal lengths held by the stand-ins, and lists of one to MaxPktCells cells a packet
+  logic [16:0] stand_ins_ok;
+  logic [NumClasses-1:0] late_ok;
+  logic [NumQueues-1:0] lists_ok;
+
+  function automatic logic legal(len_t length);
+    return (length >= len_t'(MinLenBytes)) && (length <= len_t'(MaxLenBytes));
+  endfunction
+
+  always_comb begin
+    stand_ins_ok[0] = (u_ingress.count < 2'd1) || legal(u_ingress.admitted[0].length);
+    stand_ins_ok[1] = (u_ingress.count < 2'd2) || legal(u_ingress.admitted[1].length);
+    stand_ins_ok[2] = (u_ingress.write_state == 2'd0) || legal(u_ingress.writing.length);
+    stand_ins_ok[3] = !(u_ingress.requesting || u_ingress.waiting) || legal(u_ingress.request.length);
+    stand_ins_ok[4] = (u_deq.count < 2'd1) || legal(u_deq.held[0].length);
+    stand_ins_ok[5] = (u_deq.count < 2'd2) || legal(u_deq.held[1].length);
+    stand_ins_ok[6] = !pkt.valid || legal(pkt.desc.length);
+    stand_ins_ok[7] = !(unlink.done && unlink.accepted) ||
+        (u_pushout.victim_cells == cells_of(unlink.victim_length));
+    stand_ins_ok[8] = (u_ingress.count < 2'd1) ||
+        (u_ingress.admitted_class[0] == cls.queue_class[u_ingress.admitted[0].queue]);
+    stand_ins_ok[9] = (u_ingress.count < 2'd2) ||
+        (u_ingress.admitted_class[1] == cls.queue_class[u_ingress.admitted[1].queue]);
+    stand_ins_ok[10] = (u_ingress.write_state == 2'd0) ||
+        (u_ingress.writing_class == cls.queue_class[u_ingress.writing.queue]);
+    stand_ins_ok[12] = !u_pushout.staging || (u_qmgr.stage_valid && u_qmgr.stage_unlink &&
+                                             (u_qmgr.stage_queue == u_pushout.victim_queue) &&
+                                             (u_qmgr.stage_victim == u_pushout.victim_cell) &&
+                                             (!u_qmgr.stage_allowed ||
+                                              (u_pushout.victim_cells ==
+                                               cells_of(qstate.tail_length[u_pushout.victim_queue]))
+        ));
+    stand_ins_ok[13] = !(u_pushout.staging || u_pushout.outstanding) ||
+        (u_pushout.victim_class == cls.queue_class[u_pushout.victim_queue]);
+    stand_ins_ok[14] = !u_pushout.candidate_found || !deciding ||
+        (u_pushout.candidate_class == cls.queue_class[u_pushout.candidate_queue]);
+    stand_ins_ok[15] = (u_pushout.outstanding ==
+                      ((u_qmgr.stage_valid && u_qmgr.stage_unlink) || unlink.done)) &&
+        (u_pushout.staging == (u_qmgr.stage_valid && u_qmgr.stage_unlink)) &&
+        !(u_qmgr.stage_valid && u_qmgr.stage_unlink && unlink.done) &&
+        (!(unlink.done && unlink.accepted) || u_pushout.run) &&
+        (!(u_qmgr.stage_valid && u_qmgr.stage_unlink && unlink.confirm) || u_pushout.run ||
+         po.start);
+    stand_ins_ok[16] = walk_ok && (qstate.pop_done == pkt.valid) &&
+        (qstate.unlink_done == (unlink.done && unlink.accepted)) &&
+        (!pkt.valid || ((qstate.pop_cells == cells_of(pkt.desc.length)) &&
+        (qstate.pop_queue == pkt.desc.queue) && (pkt.desc.klass == cls.queue_class[pkt.desc.queue])
+        && pop.done && pop.accepted)) && (!qstate.link_done || (qstate.link_cells != '0)) &&
+        (!u_qmgr.stage_valid || u_qmgr.stage_unlink || u_sched.waiting) &&
+        (!pop.done || u_sched.waiting) &&
+        !(pop.done && u_qmgr.stage_valid && !u_qmgr.stage_unlink) &&
+        !(pop.valid && u_sched.waiting);
+    stand_ins_ok[11] = !u_admit.walk_apply || (u_admit.state == 3'd6) || (u_admit.state == 3'd7);
+    for (int k = 0; k < NumClasses; k++) begin
+      late_ok[k] = tally_t'(u_admit.u_counters.in_flight_late[k]) ==
+          tally_t'(u_admit.u_counters.in_flight[k]) +
+          (u_admit.u_counters.link_select_late[k] ?
+           tally_t'(u_admit.u_counters.link_cells_late) : '0) -
+          (u_admit.u_counters.pop_select_late[k] ?
+           tally_t'(u_admit.u_counters.pop_cells_late) : '0);
+    end
+    for (int q = 0; q < NumQueues; q++) begin
+      tally_t ends;
+      tally_t others;
+      ends = tally_t'(cells_of(qstate.head_length[q])) + tally_t'(cells_of(qstate.tail_length[q]));
+      others = tally_t'(qstate.pkt_count[q]) - tally_t'(2);
+      if (qstate.pkt_count[q] == '0) begin
+        lists_ok[q] = (qstate.cell_count[q] == '0);
+      end else if (qstate.pkt_count[q] == count_t'(1)) begin
+        lists_ok[q] = legal(qstate.head_length[q]) && (qstate.head[q] == qstate.tail[q]) &&
+            (qstate.head_length[q] == qstate.tail_length[q]) &&
+            (qstate.cell_count[q] == count_t'(cells_of(qstate.head_length[q])));
+      end else begin
+        lists_ok[q] = legal(qstate.head_length[q]) && legal(qstate.tail_length[q]) &&
+            (ends + others <= tally_t'(qstate.cell_count[q])) &&
+            (tally_t'(qstate.cell_count[q]) <= ends + tally_t'(MaxPktCells) * others);
+      end
+    end
+  end
+
+  // Admitted packets not yet linked or discarded, and none while the map walks
+  logic writing_ok;
+
+  assign writing_ok = (u_admit.writing == count_t'(u_ingress.count) +
+                       count_t'(u_ingress.write_state != 2'd0) + count_t'(qstate.link_done)) &&
+      (!((u_admit.state == 3'd5) || (u_admit.state == 3'd6) ||
+         (u_admit.state == 3'd7)) ||
+       ((u_admit.writing == '0) && !u_ingress.waiting && !adm.req_ready));
+
+  // A run's shortfall never below the arrival's shared need less the free space
+  pool_t free_now;
+  pool_t need_now;
+  pool_t victim_gain;
+  pool_t victim_taken;
+  logic  decide_ok;
+  logic  deficit_ok;
+
+  always_comb begin
+    pool_t excess;
+    free_now = pool_t'(NumCells);
+    for (int k = 0; k < NumClasses; k++) begin
+      free_now -= pool_t'({1'b0, u_admit.u_counters.claimed[k]});
+    end
+    need_now =
+        shared_need(u_admit.pool, cls.occupancy, u_admit.arrival_class, u_admit.arrival_cells);
+    excess = pool_t'(u_admit.u_counters.excess[u_pushout.victim_class]);
+    victim_gain = min_pool(pool_t'({1'b0, u_pushout.victim_cells}), max_pool('0, excess));
+    victim_taken = u_pushout.victim_within_gain ? pool_t'({1'b0, u_pushout.victim_cells}) :
+        pool_t'(u_pushout.victim_gain);
+  end
+
+  always_comb begin
+    decide_ok = 1'b1;
+    if (((u_admit.state == 3'd1) || (u_admit.state == 3'd3)) && u_pushout.candidate_found) begin
+      decide_ok = pool_t'(u_pushout.candidate_excess) <=
+          pool_t'(u_admit.u_counters.excess[u_pushout.candidate_class]) -
+          ((u_pushout.credited && (u_pushout.victim_class == u_pushout.candidate_class)) ?
+           pool_t'({1'b0, u_pushout.victim_cells}) : '0);
+    end
+    if (u_admit.state == 3'd1) begin
+      decide_ok &= (u_admit.u_counters.apply_enable == '0) &&
+          !u_admit.u_counters.total_apply_enable && (pool_t'(u_admit.need) == need_now) &&
+          (pool_t'(u_admit.u_counters.free_space) == free_now) &&
+          (u_admit.total_fit == (pool_t'({1'b0, cls.total}) + pool_t'({1'b0, u_admit.arrival_cells}) <=
+                                 pool_t'(NumCells)));
+    end
+    decide_ok &= !u_pushout.requested && (u_pushout.victim_gain >= 0) &&
+        (!(u_pushout.staging || u_pushout.credited) || (u_pushout.victim_within_gain ==
+         (pool_t'({1'b0, u_pushout.victim_cells}) <= pool_t'(u_pushout.victim_gain))));
+    if (u_pushout.staging || u_pushout.credited) begin
+      decide_ok &= pool_t'(u_pushout.excess_after) <=
+          pool_t'(u_admit.u_counters.excess[u_pushout.victim_class]) -
+          pool_t'({1'b0, u_pushout.victim_cells});
+    end
+    if (u_admit.state == 3'd2) begin
+      decide_ok &= (u_admit.u_counters.total_charge_enable == u_admit.admit_q) &&
+          (!u_admit.admit_q ||
+           (pool_t'({1'b0, cls.total}) + pool_t'({1'b0, u_admit.arrival_cells}) <=
+            pool_t'(NumCells)));
+    end else if (u_admit.state == 3'd3) begin
+      decide_ok &= u_admit.u_counters.total_charge_enable;
+    end else begin
+      decide_ok &= !u_admit.u_counters.total_charge_enable;
+    end
+    deficit_ok = !u_pushout.credited || (u_pushout.victim_fits == (u_pushout.deficit_after <= 0));
+    if (u_admit.state == 3'd3) begin
+      deficit_ok &= (po.start ? pool_t'({1'b0, u_admit.deficit_q}) : pool_t'(u_pushout.deficit)) >=
+          need_now - free_now;
+      if (u_pushout.staging && u_qmgr.stage_accepted && u_qmgr.stage_unlink) begin
+        deficit_ok &= (victim_taken <= victim_gain) && po.victim_classes[u_pushout.victim_class];
+      end
+      if (u_pushout.credited) begin
+        deficit_ok &= pool_t'(u_pushout.deficit_after) >= need_now - free_now - victim_gain;
+      end
+    end
+  end
+
+  // Pools in use within what COMMIT accepts
+  logic pool_ok;
+
+  always_comb begin
+    tally_t claims;
+    claims  = '0;
+    pool_ok = 1'b1;
+    for (int k = 0; k < NumClasses; k++) begin
+      claims += tally_t'(u_admit.pool[k].reserve) +
+          (u_admit.pool[k].lossless ? tally_t'(u_admit.pool[k].headroom) : '0);
+      pool_ok &= (u_admit.pool[k].reserve <= count_t'(NumCells)) &&
+          (u_admit.pool[k].headroom <= count_t'(NumCells));
+    end
+    pool_ok &= claims <= tally_t'(NumCells);
+  end
+
+  // Map walk: one queue read a cycle, its cells moved a cycle later
+
+  always_comb begin
+    queue_t applied;
+    class_t old_class;
+    applied = u_admit.walk_queue - 1'b1;
+    old_class = cls.queue_class[applied];
+    walk_ok = (u_admit.walk_guard == ((u_admit.state == 3'd5) || (u_admit.state == 3'd6))) &&
+        ((u_admit.state == 3'd6) || (u_admit.walk_queue == '0)) &&
+        (u_admit.walk_select ==
+               ((u_admit.state == 3'd7) ? '0 : (NumQueues'(1) << u_admit.walk_queue)));
+    for (int k = 0; k < NumClasses; k++) begin
+      if (!u_admit.walk_apply || (old_class == u_admit.walk_apply_class)) begin
+        walk_ok &= u_admit.walk_delta[k] == '0;
+      end else if (u_admit.walk_apply_class == class_t'(k)) begin
+        walk_ok &= u_admit.walk_delta[k] == excess_t'(qstate.cell_count[applied]);
+      end else if (old_class == class_t'(k)) begin
+        walk_ok &= u_admit.walk_delta[k] == -excess_t'(qstate.cell_count[applied]);
+      end
+    end
+    if (u_admit.walk_apply) begin
+      walk_ok &= (u_admit.walk_apply_select == (NumQueues'(1) << applied));
+    end
+  end
+
+  // One-hot copies of the map
+  logic [NumQueues-1:0] select_ok;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      select_ok[q] = 1'b1;
+      for (int k = 0; k < NumClasses; k++) begin
+        select_ok[q] &= u_admit.queue_select[q][k] == (u_admit.queue_class[q] == class_t'(k));
+      end
+    end
+  end
+
+  // The request under decision is the one the packet source waits on
+  logic arrival_ok;
+
+  assign deciding = (u_admit.state == 3'd1) || (u_admit.state == 3'd2) || (u_admit.state == 3'd3);
+
+  always_comb begin
+    arrival_ok = (u_ingress.waiting == deciding) && !(u_ingress.requesting && u_ingress.waiting);
+    if (u_ingress.waiting) begin
+      arrival_ok &= (u_admit.arrival_cells == cells_of(u_ingress.request.length)) &&
+          (u_admit.arrival_class == cls.queue_class[u_ingress.request.queue]);
+    end
+    for (int k = 0; k < NumClasses; k++) begin
+      arrival_ok &= !u_ingress.waiting ||
+          (u_admit.arrival_select[k] == (u_admit.arrival_class == class_t'(k)));
+    end
+  end
+
+  // Redundant copies of the counters against the pools in use
+  always_comb begin
+    claimed_sum   = '0;
+    occupancy_sum = '0;
+    pending_sum   = '0;
+    for (int k = 0; k < NumClasses; k++) begin
+      count_t claim_reserve;
+      claim_reserve = u_admit.pool[k].reserve +
+          (u_admit.pool[k].lossless ? u_admit.pool[k].headroom : '0);
+      claimed_sum += tally_t'(u_admit.u_counters.claimed[k]);
+      occupancy_sum += tally_t'(u_admit.u_counters.occupancy[k]);
+      pending_sum += tally_t'(u_admit.u_counters.pending[k]);
+      apply_ok[k] = u_admit.u_counters.apply_enable[k] ==
+          (u_admit.u_counters.total_apply_enable && (u_admit.u_counters.pending[k] != '0));
+      redundant_ok[k] =
+          (tally_t'(u_admit.u_counters.excess[k]) ==
+           tally_t'(u_admit.u_counters.occupancy[k]) - tally_t'(u_admit.pool[k].reserve));
+      redundant_ok[NumClasses+k] =
+          (tally_t'(u_admit.u_counters.over_headroom[k]) ==
+           tally_t'(u_admit.u_counters.occupancy[k]) - tally_t'(u_admit.pool[k].reserve) -
+           tally_t'(u_admit.pool[k].headroom));
+      redundant_ok[2*NumClasses+k] =
+          (tally_t'(u_admit.u_counters.flight_excess[k]) ==
+           tally_t'(u_admit.u_counters.in_flight[k]) - tally_t'(u_admit.pool[k].reserve));
+      redundant_ok[3*NumClasses+k] =
+          (tally_t'(u_admit.u_counters.flight_excess_late[k]) ==
+           tally_t'(u_admit.u_counters.in_flight_late[k]) - tally_t'(u_admit.pool[k].reserve));
+      redundant_ok[4*NumClasses+k] = (u_admit.u_counters.reserved[k] == claim_reserve);
+      redundant_ok[5*NumClasses+k] =
+          (u_admit.u_counters.claimed[k] ==
+           ((u_admit.u_counters.occupancy[k] > claim_reserve) ?
+            u_admit.u_counters.occupancy[k] : claim_reserve));
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      lemma_counts : assert (counts_bounded);
+      lemma_occupancy : assert (occupancy_ok == '1);
+      lemma_in_flight : assert (in_flight_ok == '1);
+      lemma_redundant : assert (redundant_ok == '1);
+      lemma_total :
+      assert ((tally_t'(u_admit.u_counters.total) == occupancy_sum) &&
+                            (tally_t'(u_admit.u_counters.pending_total) == pending_sum) &&
+                            (u_admit.u_counters.total_charge_enable ==
+                             (u_admit.u_counters.charge_enable != '0)) &&
+                            ((u_admit.u_counters.victim_enable == '0) ||
+                             u_admit.u_counters.total_victim_enable) &&
+                            (apply_ok == '1) &&
+                            (u_admit.u_counters.total_victim_enable == (u_admit.state == 3'd3)) &&
+                            (u_admit.u_counters.charge_enable ==
+                             (u_admit.u_counters.total_charge_enable ? u_admit.arrival_select : '0)) &&
+                            (!(u_pushout.staging || u_pushout.credited) ||
+                             po.victim_classes[u_pushout.victim_class]) &&
+                            (u_admit.u_counters.victim_enable ==
+                             ((u_admit.state == 3'd3) ? u_admit.arrival_lower : '0)));
+      lemma_stand_ins :
+      assert ((u_deq.count <= 2'd1) &&
+                                (3'(u_ingress.count) + 3'(u_ingress.requesting || u_ingress.waiting) <=
+                                 3'd2) &&
+                                (stand_ins_ok == '1) && (!u_deq.offering || (u_deq.count != '0)) &&
+                                (!(pkt.valid || (u_qmgr.stage_valid && !u_qmgr.stage_unlink)) ||
+                                 (u_deq.count == '0)));
+      lemma_late : assert (late_ok == '1);
+      lemma_writing : assert (writing_ok);
+      lemma_select : assert (select_ok == '1);
+      lemma_pool : assert (pool_ok);
+      lemma_arrival : assert (arrival_ok);
+      lemma_decide : assert (decide_ok);
+      lemma_deficit : assert (deficit_ok);
+      lemma_run : assert ((u_pushout.run == ((u_admit.state == 3'd3) && !po.start)) &&
+                          (!po.start || (u_admit.state == 3'd3)) &&
+                          (!u_pushout.decided || (u_admit.state != 3'd1)));
+      lemma_lists : assert (lists_ok == '1);
+    end
+  end
 `endif
 
   // Events a bounded run must reach to mean anything
@@ -271,7 +666,7 @@ module utm_formal_props
   logic [NumQueues-1:0] owed_in_bound;
   logic in_flight_ok;
   logic picks_ok;
-  logic head_lengths_ok;
+  logic head_stand_ins_ok;
   logic blocked_ok;
 
   assign deficit = u_sched.u_queues.deficit;
@@ -337,9 +732,9 @@ module utm_formal_props
 
   // Legal head lengths in the stand-in
   always_comb begin
-    head_lengths_ok = 1'b1;
+    head_stand_ins_ok = 1'b1;
     for (int q = 0; q < NumQueues; q++) begin
-      head_lengths_ok &= (qstate.head_length[q] >= len_t'(MinLenBytes)) &&
+      head_stand_ins_ok &= (qstate.head_length[q] >= len_t'(MinLenBytes)) &&
           (qstate.head_length[q] <= len_t'(MaxLenBytes));
     end
   end
@@ -356,7 +751,7 @@ module utm_formal_props
       lemma_in_flight : assert (in_flight_ok);
       lemma_blocked : assert (blocked_ok);
       lemma_picks : assert (picks_ok);
-      lemma_head_lengths : assert (head_lengths_ok);
+      lemma_head_lengths : assert (head_stand_ins_ok);
       lemma_owed : assert (owed_in_bound == '1);
     end
   end

@@ -63,7 +63,13 @@ module utm_formal_top
     input queue_t                       queue_evict_queue,
     input logic                         queue_grant,
     input logic                         queue_refuse,
-    input len_t                         queue_next_length
+    input len_t                         queue_next_length,
+    input logic                         lists_take_link,
+    input logic                         lists_take_pop,
+    input cell_t                        lists_next_first,
+    input len_t                         lists_next_length,
+    input cell_t                        lists_prev_first,
+    input len_t                         lists_prev_length
 );
 
   // Outputs are kept inside, so the data path drops out of the model.
@@ -330,6 +336,23 @@ module utm_formal_top
       .grant      (queue_grant),
       .refuse     (queue_refuse),
       .next_length(queue_next_length),
+      .qlink      (qlink),
+      .pop        (pop),
+      .unlink     (unlink),
+      .pkt        (pkt),
+      .cls        (cls),
+      .qstate     (qstate)
+  );
+`elsif UTM_FORMAL_LIST_QMGR
+  utm_env_lists u_qmgr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .take_link  (lists_take_link),
+      .take_pop   (lists_take_pop),
+      .next_first (lists_next_first),
+      .next_length(lists_next_length),
+      .prev_first (lists_prev_first),
+      .prev_length(lists_prev_length),
       .qlink      (qlink),
       .pop        (pop),
       .unlink     (unlink),

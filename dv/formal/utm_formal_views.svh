@@ -69,6 +69,20 @@
       .length     (pkt_length)
   );
 
+  logic [4:0] list_rules;
+
+  utm_ghost_lists u_ghost_lists (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .qlink   (qlink),
+      .pop     (pop),
+      .unlink  (unlink),
+      .pkt     (pkt),
+      .cls     (cls),
+      .qstate  (qstate),
+      .rules_ok(list_rules)
+  );
+
   logic egress_empty;
   logic egress_full;
   logic egress_beat;

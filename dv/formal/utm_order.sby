@@ -1,7 +1,8 @@
 # No packet lost, duplicated or reordered within its queue: make formal runs every task
 [tasks]
 queues writer
-count writer
+rules writer
+count packets
 egress port
 egress_user port
 reach_queues writer
@@ -11,6 +12,7 @@ reach_egress port
 count: mode prove
 ~count: mode bmc
 queues: depth 16
+rules: depth 12
 egress: depth 24
 egress_user: depth 28
 reach_queues: depth 16
@@ -25,6 +27,9 @@ count: abc pdr
 
 [script]
 writer: read_slang -DUTM_SMALL -DUTM_FORMAL_ORDER -DUTM_FORMAL_REACH -DUTM_FORMAL_CELL_SOURCE -DUTM_FORMAL_FREE_ADMIT -DUTM_FORMAL_FREE_SCHED -DUTM_FORMAL_FREE_DEQ -F dv/formal/utm_formal.f --top utm_formal_top
+# The count task takes packets from the packet-level source, whose live first
+# cells bound the packets that the lemma counts.
+packets: read_slang -DUTM_SMALL -DUTM_FORMAL_ORDER -DUTM_FORMAL_OWNED -DUTM_FORMAL_PACKET_SOURCE -DUTM_FORMAL_FREE_ADMIT -DUTM_FORMAL_FREE_SCHED -DUTM_FORMAL_FREE_DEQ -F dv/formal/utm_formal.f --top utm_formal_top
 port: read_slang -DUTM_SMALL -DUTM_FORMAL_EGRESS -DUTM_FORMAL_REACH -DUTM_FORMAL_FREE_ADMIT -DUTM_FORMAL_FREE_SCHED -F dv/formal/utm_formal.f --top utm_formal_top
 prep -top utm_formal_top
 # Memories are mapped here so that reads past the end of a short FIFO get
@@ -32,15 +37,18 @@ prep -top utm_formal_top
 memory_map -formal
 rename -hide w:*\[*\]
 opt_clean
-queues: chformal -assert -remove c:u_props.order_count_match c:u_props.reach_*
-count: chformal -assert -remove t:$check c:u_props.order_count_match %d
+queues: chformal -assert -remove c:u_props.order_count_match c:u_props.order_list_rules c:u_props.reach_*
+rules: chformal -assert -remove t:$check c:u_props.order_list_rules %d
+count: chformal -assert -remove t:$check c:u_props.order_count_match c:u_props.lemma_owned %u %d
 egress: chformal -assert -remove c:u_props.order_egress_user c:u_props.reach_*
 egress_user: chformal -assert -remove t:$check c:u_props.order_egress_user %d
 reach_queues: chformal -assert -remove t:$check c:u_props.reach_order %d
 reach_egress: chformal -assert -remove t:$check c:u_props.reach_egress %d
 # Each task must keep exactly the assertions it names
 queues: select -assert-count 5 c:u_props.order_*
+rules: select -assert-count 1 c:u_props.order_*
 count: select -assert-count 1 c:u_props.order_*
+count: select -assert-count 1 c:u_props.lemma_*
 egress: select -assert-count 4 c:u_props.order_*
 egress_user: select -assert-count 1 c:u_props.order_*
 reach_queues: select -assert-count 1 c:u_props.reach_*

@@ -84,6 +84,10 @@ module utm_formal_props_sva
   order_cells_match :
   assert property (@(posedge clk) disable iff (!rst_n) (cells_match == '1));
 
+  // The rules that the queue manager stand-in of the fit tasks keeps
+  order_list_rules :
+  assert property (@(posedge clk) disable iff (!rst_n) (list_rules == '1));
+
   // Egress: packets leave whole, in handoff order, with their queue and class
   order_egress_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> !egress_empty);
