@@ -10,9 +10,10 @@ formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/s/^\([a-z][a-z0-9_]*\).*/\1/p' 
 FORMAL_TASKS := $(foreach group,$(FORMAL_GROUPS),$(addprefix $(group)/,$(call formal_tasks,$(group))))
 FORMAL_TARGETS := $(addprefix formal-,$(subst /,-,$(FORMAL_TASKS)))
 
-# The longest tasks start first, so that none of them starts last
-FORMAL_FIRST := $(filter formal-progress-bound formal-order-queues formal-order-rules formal-order-count \
-  formal-fit-unfit formal-fit-counts,$(FORMAL_TARGETS))
+# The longest tasks start first, in this order, so that none of them starts last
+FORMAL_LONGEST := formal-progress-bound formal-fit-unfit formal-order-count formal-order-queues \
+  formal-order-rules formal-fit-counts
+FORMAL_FIRST := $(foreach target,$(FORMAL_LONGEST),$(filter $(target),$(FORMAL_TARGETS)))
 
 .PHONY: formal $(FORMAL_TARGETS)
 

@@ -42,7 +42,7 @@ keeps: select -assert-count 2 c:u_props.fit_*
 start: select -assert-count 1 c:u_props.fit_*
 unfit: select -assert-count 1 c:u_props.fit_*
 counts: select -assert-count 1 c:u_props.fit_*
-counts: select -assert-count 16 c:u_props.lemma_*
+counts: select -assert-count 15 c:u_props.lemma_*
 reach: select -assert-count 1 c:u_props.reach_*
 
 [files]

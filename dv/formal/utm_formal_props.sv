@@ -257,7 +257,8 @@ module utm_formal_props
     end
   end
 
-  // Legal lengths held by the stand-ins, and lists of one to MaxPktCells cells a packet
+  // Stand-in and pushout registers that agree with one another, legal lengths,
+  // and queues of one to MaxPktCells cells a packet
   logic [16:0] stand_ins_ok;
   logic [NumClasses-1:0] late_ok;
   logic [NumQueues-1:0] lists_ok;

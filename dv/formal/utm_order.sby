@@ -12,7 +12,7 @@ reach_egress port
 count: mode prove
 ~count: mode bmc
 queues: depth 16
-rules: depth 12
+rules: depth 16
 egress: depth 24
 egress_user: depth 28
 reach_queues: depth 16
