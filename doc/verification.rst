@@ -507,133 +507,119 @@ same properties, on the same ghost models, are concurrent assertions in
 ``utm_top`` in every test.
 
 Every task of a property file is a make target of its own
-(``formal-<group>-<task>``). ``make formal`` runs them side by side on all
-cores, the longest first, and prints one line per task: its result, its
-depth, its wall seconds and the processor seconds of sby and its engines, which
-is about the wall time of the task on a quiet core. A task that fails, times
-out or is left undecided fails the target, and so does a call of sby that
-outlives its own timeout of 840 seconds by a minute, unless
+(``formal-<group>-<task>``). ``make formal`` runs them side by side on
+``FORMAL_JOBS`` cores, the longest first, and prints one line per task: its
+result, its depth, its wall seconds and the processor seconds of sby and its
+engines, which is about the wall time of the task on a quiet core. A task that
+fails, times out or is left undecided fails the target, and so does a call of
+sby that outlives its own timeout of 840 seconds by a minute, unless
 ``dv/formal/known_issues.list`` names the task with its reason. Each group has
 reach tasks that assert that the events its proofs are about never happen.
 They must fail within their depth, which shows that the depth reaches those
 events.
 
-.. table:: Proof tasks of ``make formal``
+Queue manager stand-in
+~~~~~~~~~~~~~~~~~~~~~~
 
-   ====================  ========================================  ===========  =====  ==================  =======
-   Task                  Properties                                Mode         Depth  Result              Seconds
-   ====================  ========================================  ===========  =====  ==================  =======
-   cells_offer           An offered cell is free                   BMC          27     pass                86
-   cells_one_packet      Every used cell is in one live packet     BMC          19     pass                112
-   cells_events          Opens, chains, links, handoffs,           BMC          16     pass                137
-                         evictions, releases and splices name
-                         whole packets in the right state
-   cells_ingress         All 13 cell checks with the real ingress  BMC          16     pass                30
-   cells_reach           A link, a discard, a release and an       reach        14     reached at step 13  8
-                         eviction splice
-   cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  181
-   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                402
-                         queue, pops at the head, evictions at
-                         the tail
-   order_count           Packet count of every queue               PDR          none   timed out           840
-   order_egress          Packets leave whole, in handoff order,    BMC          24     pass                62
-                         with their TKEEP
-   order_egress_user     Queue and class on the first beat         BMC          28     pass                27
-   order_reach_queues    A pop and an eviction of a queue of two   reach        16     reached at step 15  8
-                         packets
-   order_reach_egress    A pop of a queue of two packets and a     reach        25     reached at step 24  26
-                         packet out
-   pushout_classes       Runs only for pushout arrivals, unlinks   BMC          40     pass                19
-                         only in a run, victims of lower lossy
-                         classes
-   pushout_apart         Victims neither written nor read, and     BMC          24     pass                39
-                         the tail of their queue
-   pushout_reach         An eviction                               reach        22     reached at step 21  16
-   fit_keeps             A refused arrival evicts nothing,         BMC          36     pass                11
-                         evictions only for an arrival
-   fit_start             A run starts only when the arrival fits   BMC          21     pass                55
-                         with evictions
-   fit_unfit             An arrival that cannot fit is refused     BMC          26     timed out           840
-   fit_counts            Class counters within the buffer          BMC          26     timed out           840
-   fit_reach             A refusal and an admission after a run    reach        26     reached at step 25  41
-   progress_queue_64     Queue bound, every queue quantum 64       k-induction  none   pass                5
-                         bytes (N = 10)
-   progress_queue_2048   Queue bound, every queue quantum 2,048    k-induction  none   pass                10
-                         bytes (N = 65)
-   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  21
-   progress_bound        Queue bound, class 0 within 3 decisions,  BMC          32     pass                694
-                         audio within 1, all with the real queue
-                         manager
-   progress_reach        Waits of class 0 and of audio             reach        30     reached at step 20  13
-   ====================  ========================================  ===========  =====  ==================  =======
+The fit tasks ``fit_unfit`` and ``fit_counts`` are about admission and pushout,
+so we take the queue manager, its descriptor RAM and its write buffer out of
+their cone. ``dv/formal/utm_env_lists.sv`` stands in for ``utm_qmgr``. It keeps
+each queue as its packet count, its cell count and its head and tail packets
+(first cell and length). The packets between the two ends are not kept. When a
+removal leaves two or more packets, the new end packet is free, within what the
+counts allow, since every packet holds one to four cells. The stand-in follows
+the rules below, with the grant among the requests left free where the queue
+manager has a choice.
 
-The table comes from one run of ``make formal`` with four tasks at a time
-(``FORMAL_JOBS=4``) while the machine was otherwise quiet, before the longest
-tasks were made to start first, and the run took 1,265 seconds. The seconds are
-the processor seconds of each task, and each task used about as many processor
-seconds as wall seconds. A timed-out task stops at its limit of 840 seconds.
-The 25 tasks take about 4,500 processor seconds in all, so on eight cores the
-three tasks that time out set the length of the run. A run on eight cores under
-CI's conditions, also before that change, took 940 seconds. ``progress_bound``
-is the longest task that ends on its own, and ``order_queues`` the next.
-``progress_bound`` runs bmc3 on CaDiCaL (``abc bmc3 -c``). Each of its last
-steps takes about twice as long as the one before, and step 31 alone took 196
-processor seconds in an earlier run. The default solver of bmc3 took 125
-processor seconds for step 29, about twice as long as CaDiCaL, and smtbmc with
-yices or bitwuzla and btormc were slower still. Most of the work comes from the
-free queue quanta. With every quantum at 64 bytes the queue bound alone passes
-30 steps in 12 processor seconds, against 155 with free quanta.
+.. table:: Rules of the queue manager stand-in
 
-``order_count`` passes in 9 seconds on the design as it was before the queue
-manager kept the non-empty flag of a queue in a register of its own (the
-change that shortened the request paths into the queue manager). Before that
-change the flag was decoded from the packet count. Now the flag agrees with
-the count only while no queue holds 32 packets, where the five-bit count would
-wrap to zero with the flag still set. A queue never holds more than 16,
-because every packet holds a cell of its own, but that follows only from cell
-ownership through the link RAM and the descriptor RAM. With an assumption that
-no queue takes a 17th packet, added for a trial run only, ``abc pdr`` proves
-the count in 3 seconds. Without it ``abc pdr`` reached frame 38 and kept
-restarting there until the limit, and two runs with other settings (more
-effort in generalization, and signal correspondence first) reached frames 40
-and 32 in about 410 processor seconds without an answer. k-induction with
-smtbmc fails for the same reason, since a link into a queue of 31 packets is a
-step from a state that satisfies the property.
+   ==================  ======================================================================
+   Event               Rule
+   ==================  ======================================================================
+   Grant               At most one link, pop or unlink a cycle. A link waits while its
+                       class is held or its queue is in a descriptor cycle that will
+                       shrink it. A pop waits for the walk guard and for such a
+                       descriptor cycle. An unlink is taken at once unless an unlink of
+                       its queue is in its descriptor cycle.
+   Descriptor cycle    The cycle after a pop or unlink is taken. A pop is accepted when
+                       its queue holds a packet and, under the pop slack of a run, its
+                       head's cells fit the slack (class as at the grant). An unlink is
+                       accepted when its queue holds a packet, the named victim is the
+                       tail and confirm is high.
+   Queue registers     A link adds one packet and its cells at once and becomes the tail,
+                       and the head of an empty queue. An accepted pop or unlink removes
+                       the head or the tail and its cells at the end of its descriptor
+                       cycle. A queue left with one packet has it at both ends.
+   Outcomes            The strobes of a pop or unlink come in the cycle after its
+                       descriptor cycle, and a link's in the cycle after its grant, with
+                       the queue, cells, first cell, length and class as they stood then.
+   ==================  ======================================================================
 
-``fit_unfit`` and ``fit_counts`` do not finish their 26 steps, the depth at
-which ``fit_reach`` first sees a refusal and an admission after a run. Within
-the limit bmc3 reaches step 21 of ``fit_unfit`` and step 16 of ``fit_counts``,
-and from about step 14 on each step takes two to four times as long as the one
-before. On ``fit_counts`` bmc3 on CaDiCaL or Glucose grows at the same rate,
-and smtbmc with yices is no faster on either task. Runs of ``fit_counts`` with
-the pool modes and the map fixed, with no COMMIT, or with packet lengths in
-whole cells (every use of a length in these tasks goes through its cell count),
-and runs of both tasks with no reset after the first cycle, grow at the same
-rate too, so no one part of the configuration or of the stand-ins accounts for
-the growth. ``abc pdr`` reached frame 12 on both tasks in 840 seconds without
-an answer.
+``order_rules`` proves these rules on ``utm_qmgr``. The checker
+``dv/formal/utm_ghost_lists.sv`` takes the published queue registers of every
+cycle, predicts from them the grants allowed, the registers of the next cycle
+and the outcomes, and fails on any difference. A new end packet that the rules
+leave free must keep the counts within one to four cells a packet. Because the
+checker looks one cycle ahead from whatever state the queue manager is in, any
+run of the queue manager that it accepts is also a run of the stand-in, except
+for the last cell of a handed-off packet and the packets being written and
+read, which no unit of the fit tasks reads. The
+same check is the concurrent assertion ``order_list_rules`` in the bound twins,
+so every simulated test checks the rules on the whole design. ``order_rules``
+is bounded, so the fit tasks hold for the real queue manager only as far as
+its depth and the simulated tests go.
 
-We also tried k-induction of ``fit_counts`` with lemmas. They tie O and I of
-every class, less the pending credits, to the cells of the packets outside the
-queues (admitted, being written, and popped but not released) and in them, a
-pushout run's remaining shortfall to F and the arrival's shared need, and the
-queue manager's registers, descriptor RAM and write buffer to ghost lists that
-give every queued packet a rank and a cell position in its queue. The base case
-passes. Checked one group at a time with the other groups assumed, most groups
-close within a minute, but the groups on the ranks and positions of the queued
-packets, on the links held in the descriptor RAM, on the descriptor cycle and
-on the class counters gave no answer within five minutes each, and the whole
-induction gave none within 20 minutes. These are the list invariants that the
-unbounded cell and order proofs need as well. The lemmas are not in the tree.
+Packet count
+~~~~~~~~~~~~
 
-Cells and queue order stay bounded, and the unbounded packet count waits on the
-same cell ownership. The free list runs through the buffer manager's link RAM
-and the packet lists through the queue manager's descriptor RAM and its write
-buffer. An induction would need a lemma for every list entry in the RAM, and an
-earlier run of ``abc pdr`` on the bounded cell and order tasks found no
-invariant within 15 minutes. Pushout was not tried without a bound, fit as
-above, and ``abc pdr`` on the progress task with the real queue manager reached
-frame 12 in two minutes, far from an answer.
+``order_count`` proves the packet count of every queue without a bound. It
+passed in 9 seconds before the queue manager kept the non-empty flag of each
+queue in a register of its own. Since then the flag agrees with the count
+only while no queue holds 32 packets, where the five-bit count would wrap to
+zero with the flag still set, and only cell ownership rules that out. The task
+now takes its packets from the packet-level source, whose live first cells
+stand for cell ownership, and proves with the count the lemma
+``lemma_owned``: the packets in the queues, in their descriptor or handoff
+cycle, held by dequeue or evicted and not yet spliced are never more than the
+live first cells, so no queue passes 16 packets. The lemma also ties the
+stand-ins' own registers together. ``abc pdr`` does not close it within the
+limit, and smtbmc k-induction with the same lemma gave no answer in five
+minutes, so the task is a known issue.
+
+Fit tasks
+~~~~~~~~~
+
+``fit_unfit`` and ``fit_counts`` still do not finish. With the stand-in in place
+of the queue manager, bmc3 reached step 18 of ``fit_unfit`` in 38 seconds and
+step 14 of ``fit_counts`` in 52, and each further step took two to three times
+as long as the one before, as with the queue manager. The growth therefore
+comes from admission and pushout themselves, and a bounded proof to 26 steps
+(the depth of ``fit_reach``) stays out of reach. A reach of a refusal and an
+admission after a run of at least two victims was not found by step 35 of a
+run of about 15 minutes with the queue manager, so that depth is unknown.
+
+``fit_counts`` is set up as a k-induction to depth 1 with lemmas on
+admission's counters and the run. They are harness-only immediate assertions
+named ``lemma_*`` that read unit registers, so they have no concurrent twin.
+They state that:
+
+* each class's occupancy is the cells of its packets that are admitted, being
+  written, queued, handed off, read or evicted and not yet credited, plus its
+  pending credits, and its in-flight cells the same without the queued ones,
+* the redundant copies of the counters (O - R, O - R - H, I - R, the late copy
+  of I, the claims, the pending credits and the total) agree,
+* the pools in use are ones that COMMIT accepts, and the request under
+  decision is the one the ingress waits on,
+* the map walk moves exactly the cells of the queue it reads,
+* a run's shortfall never falls below the arrival's shared need less the free
+  space, and each victim returns no more than it frees.
+
+The base case passes. The induction step still finds states that no run
+reaches, the last one with pushout's victim registers out of step with the
+unlink in flight, so the task ends undecided and is a known issue.
+
+Progress
+~~~~~~~~
 
 The queue bound of the Progress bound section in the Interface specification is
 checked as written. For every backlogged queue the progress ghost counts the
@@ -661,6 +647,95 @@ not say how the bound treats a refused pop, and without the restart the bound
 does not hold. With quanta of 63 and 8,256 bytes in class 0, N is 3 for the
 second queue. Its pop is refused by the slack, the first queue alone gets a
 quantum and is served, and the second queue has then waited three decisions.
+
+Results
+~~~~~~~
+
+The table gives each task's depth, result and processor seconds. A full run
+of ``make formal`` on the final tree was started on two cores (``FORMAL_JOBS=2``
+under ``taskset -c 0,1``) but stopped after four minutes, because the machine
+was loaded by other jobs (load average about 40 on eight cores) and the tasks
+ran four to five times slower than on a quiet core, so the run would not have
+ended in time. The rows of ``order_rules`` and ``fit_counts`` come from their
+own make targets on the final tree under the same load. The rows marked
+"earlier" are from the last full run, with four tasks at a time on a quiet
+machine, on the tree before the stand-in. Their harness differs from the final
+tree only by logic outside their cone (the stand-in, its checker and the fit
+lemmas sit behind defines that these tasks do not set), but they were not run
+again. ``order_count`` and ``fit_unfit`` were run as single sby tasks during
+this work and not in ``make formal``. A task that does not end with a pass
+gets no processor figure, and ``fit_counts`` ended undecided after 12 seconds.
+
+.. table:: Proof tasks of ``make formal``
+
+   ====================  ========================================  ===========  =====  ==================  =========  ========
+   Task                  Properties                                Mode         Depth  Result              Processor  Run
+                                                                                                           seconds
+   ====================  ========================================  ===========  =====  ==================  =========  ========
+   cells_offer           An offered cell is free                   BMC          27     pass                86         earlier
+   cells_one_packet      Every used cell is in one live packet     BMC          19     pass                112        earlier
+   cells_events          Opens, chains, links, handoffs,           BMC          16     pass                137        earlier
+                         evictions, releases and splices name
+                         whole packets in the right state
+   cells_ingress         All 13 cell checks with the real ingress  BMC          16     pass                30         earlier
+   cells_reach           A link, a discard, a release and an       reach        14     reached at step 13  8          earlier
+                         eviction splice
+   cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  181        earlier
+   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                402        earlier
+                         queue, pops at the head, evictions at
+                         the tail
+   order_rules           The rules of the queue manager stand-in   BMC          16     pass                103        final
+                         on the queue manager
+   order_count           Packet count of every queue, with         PDR          none   timed out           840        single
+                         ``lemma_owned``
+   order_egress          Packets leave whole, in handoff order,    BMC          24     pass                62         earlier
+                         with their TKEEP
+   order_egress_user     Queue and class on the first beat         BMC          28     pass                27         earlier
+   order_reach_queues    A pop and an eviction of a queue of two   reach        16     reached at step 15  8          earlier
+                         packets
+   order_reach_egress    A pop of a queue of two packets and a     reach        25     reached at step 24  26         earlier
+                         packet out
+   pushout_classes       Runs only for pushout arrivals, unlinks   BMC          40     pass                19         earlier
+                         only in a run, victims of lower lossy
+                         classes
+   pushout_apart         Victims neither written nor read, and     BMC          24     pass                39         earlier
+                         the tail of their queue
+   pushout_reach         An eviction                               reach        22     reached at step 21  16         earlier
+   fit_keeps             A refused arrival evicts nothing,         BMC          36     pass                11         earlier
+                         evictions only for an arrival
+   fit_start             A run starts only when the arrival fits   BMC          21     pass                55         earlier
+                         with evictions
+   fit_unfit             An arrival that cannot fit is refused,    BMC          26     timed out           840        single
+                         against the stand-in
+   fit_counts            Class counters within the buffer,         k-induction  none   undecided           \-         final
+                         against the stand-in, with the lemmas
+   fit_reach             A refusal and an admission after a run    reach        26     reached at step 25  41         earlier
+   progress_queue_64     Queue bound, every queue quantum 64       k-induction  none   pass                5          earlier
+                         bytes (N = 10)
+   progress_queue_2048   Queue bound, every queue quantum 2,048    k-induction  none   pass                10         earlier
+                         bytes (N = 65)
+   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  21         earlier
+   progress_bound        Queue bound, class 0 within 3 decisions,  BMC          32     pass                694        earlier
+                         audio within 1, all with the real queue
+                         manager
+   progress_reach        Waits of class 0 and of audio             reach        30     reached at step 20  13         earlier
+   ====================  ========================================  ===========  =====  ==================  =========  ========
+
+The processor seconds of the tasks that end on their own add up to about
+2,100, and the two tasks that run to their limit add about 1,800 with the
+minute that sby is given to stop. On two cores that is at least 32 minutes,
+above the 25 that CI can spend on formal on a two-core machine, and on eight
+cores the 900 seconds of a task at its limit set the length of the run. Until
+those tasks close, ``make formal`` therefore takes about 15 minutes on eight
+quiet cores and more than half an hour on two. ``fit_start`` runs to 21 steps,
+fewer than the 26 at which ``fit_reach`` sees its events, so its depth does not
+show that it reaches a refusal.
+
+Cells and queue order stay bounded. The free list runs through the buffer
+manager's link RAM and the packet lists through the queue manager's descriptor
+RAM and its write buffer, so an induction would need a lemma for every list
+entry in the RAM, and an earlier run of ``abc pdr`` on the bounded cell and
+order tasks found no invariant within 15 minutes.
 
 Open questions on the specification
 -----------------------------------
