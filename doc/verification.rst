@@ -615,8 +615,8 @@ They state that:
   space, and each victim returns no more than it frees.
 
 The base case passes. The induction step still finds states that no run
-reaches, the last one with pushout's victim registers out of step with the
-unlink in flight, so the task ends undecided and is a known issue.
+reaches, the last one with pushout's excess bookkeeping for the victim that
+follows the one in flight, so the task ends undecided and is a known issue.
 
 Progress
 ~~~~~~~~
@@ -664,7 +664,7 @@ tree only by logic outside their cone (the stand-in, its checker and the fit
 lemmas sit behind defines that these tasks do not set), but they were not run
 again. ``order_count`` and ``fit_unfit`` were run as single sby tasks during
 this work and not in ``make formal``. A task that does not end with a pass
-gets no processor figure, and ``fit_counts`` ended undecided after 12 seconds.
+gets no processor figure, and ``fit_counts`` ended undecided after 5 seconds.
 
 .. table:: Proof tasks of ``make formal``
 

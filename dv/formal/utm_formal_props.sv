@@ -298,6 +298,10 @@ module utm_formal_props
                       ((u_qmgr.stage_valid && u_qmgr.stage_unlink) || unlink.done)) &&
         (u_pushout.staging == (u_qmgr.stage_valid && u_qmgr.stage_unlink)) &&
         !(u_qmgr.stage_valid && u_qmgr.stage_unlink && unlink.done) &&
+        (!u_pushout.staging || (u_admit.state == 3'd2) || (u_admit.state == 3'd3)) &&
+        (!(u_pushout.outstanding && !u_pushout.staging) || (u_admit.state == 3'd0) ||
+         (u_admit.state == 3'd3)) &&
+        (!u_pushout.decided || (u_admit.state == 3'd2) || (u_admit.state == 3'd3)) &&
         (!(unlink.done && unlink.accepted) || u_pushout.run) &&
         (!(u_qmgr.stage_valid && u_qmgr.stage_unlink && unlink.confirm) || u_pushout.run ||
          po.start);
@@ -474,7 +478,8 @@ module utm_formal_props
   assign deciding = (u_admit.state == 3'd1) || (u_admit.state == 3'd2) || (u_admit.state == 3'd3);
 
   always_comb begin
-    arrival_ok = (u_ingress.waiting == deciding) && !(u_ingress.requesting && u_ingress.waiting);
+    arrival_ok = (u_ingress.waiting == deciding) && !(u_ingress.requesting && u_ingress.waiting) &&
+        (!u_admit.ready || (u_admit.state == 3'd0));
     if (u_ingress.waiting) begin
       arrival_ok &= (u_admit.arrival_cells == cells_of(u_ingress.request.length)) &&
           (u_admit.arrival_class == cls.queue_class[u_ingress.request.queue]);
