@@ -563,8 +563,8 @@ leave free must keep the counts within one to four cells a packet. Because the
 checker looks one cycle ahead from whatever state the queue manager is in, any
 run of the queue manager that it accepts is also a run of the stand-in, except
 for the last cell of a handed-off packet and the packets being written and
-read, which no unit of the fit tasks reads. The
-same check is the concurrent assertion ``order_list_rules`` in the bound twins,
+read, which no unit of the fit tasks reads. The same check is the concurrent
+assertion ``order_list_rules`` in the bound twins,
 so every simulated test checks the rules on the whole design. ``order_rules``
 is bounded, so the fit tasks hold for the real queue manager only as far as
 its depth and the simulated tests go.
@@ -648,8 +648,8 @@ does not hold. With quanta of 63 and 8,256 bytes in class 0, N is 3 for the
 second queue. Its pop is refused by the slack, the first queue alone gets a
 quantum and is served, and the second queue has then waited three decisions.
 
-Results
-~~~~~~~
+Proof results
+~~~~~~~~~~~~~
 
 The table gives each task's depth, result and processor seconds. A full run
 of ``make formal`` on the final tree was started on two cores (``FORMAL_JOBS=2``
@@ -660,11 +660,15 @@ ended in time. The rows of ``order_rules`` and ``fit_counts`` come from their
 own make targets on the final tree under the same load. The rows marked
 "earlier" are from the last full run, with four tasks at a time on a quiet
 machine, on the tree before the stand-in. Their harness differs from the final
-tree only by logic outside their cone (the stand-in, its checker and the fit
-lemmas sit behind defines that these tasks do not set), but they were not run
-again. ``order_count`` and ``fit_unfit`` were run as single sby tasks during
-this work and not in ``make formal``. A task that does not end with a pass
-gets no processor figure, and ``fit_counts`` ended undecided after 5 seconds.
+tree only by logic outside their cone (the stand-in and the fit lemmas sit
+behind defines that these tasks do not set, and the stand-in's checker feeds
+only ``order_rules``), but they were not run again. ``order_count`` and ``fit_unfit`` were run as single sby tasks during
+this work and not in ``make formal``, and were stopped by hand: ``abc pdr`` on
+``order_count`` after about five minutes without an answer, and bmc3 on
+``fit_unfit`` at step 18, which it reached in 38 seconds on a quiet core with
+each step taking two to three times the one before. Their make targets run to
+the limit of 840 seconds. A task that does not end with a pass gets no
+processor figure, and ``fit_counts`` ended undecided after 5 seconds.
 
 .. table:: Proof tasks of ``make formal``
 
@@ -686,7 +690,7 @@ gets no processor figure, and ``fit_counts`` ended undecided after 5 seconds.
                          the tail
    order_rules           The rules of the queue manager stand-in   BMC          16     pass                103        final
                          on the queue manager
-   order_count           Packet count of every queue, with         PDR          none   timed out           840        single
+   order_count           Packet count of every queue, with         PDR          none   no answer           \-         single
                          ``lemma_owned``
    order_egress          Packets leave whole, in handoff order,    BMC          24     pass                62         earlier
                          with their TKEEP
@@ -705,7 +709,7 @@ gets no processor figure, and ``fit_counts`` ended undecided after 5 seconds.
                          evictions only for an arrival
    fit_start             A run starts only when the arrival fits   BMC          21     pass                55         earlier
                          with evictions
-   fit_unfit             An arrival that cannot fit is refused,    BMC          26     timed out           840        single
+   fit_unfit             An arrival that cannot fit is refused,    BMC          26     step 18 of 26       \-         single
                          against the stand-in
    fit_counts            Class counters within the buffer,         k-induction  none   undecided           \-         final
                          against the stand-in, with the lemmas
