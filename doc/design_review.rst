@@ -18,8 +18,7 @@ progress bound, and keeps the pop outcome off the adders of the deficits and
 buckets, was read the same way before its RTL and added R1 to R6. The table
 keeps each case, the fix that went into the plan and the specification, and
 the test or run that covers it. Test names are those of the test list, and a
-run is named
-by its make target.
+run is named by its make target.
 
 .. table:: Findings
 
