@@ -1367,7 +1367,13 @@ module tb;
     drive_link(q, first, last, len_t'(129));
     drive_pop(q);
     end_cycle();
-    while (!(seen.link || seen.pop)) step();
+    for (int waited = 0; !(seen.link || seen.pop); waited++) begin
+      if (waited == 100) begin
+        fail("neither the link nor the pop driven together on one queue was taken in 100 cycles");
+        break;
+      end
+      step();
+    end
     retry_untaken(q, first, last, len_t'(129), '0, !seen.link, !seen.pop, 0);
     step(4);
     drain_dequeue();
