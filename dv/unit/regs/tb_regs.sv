@@ -934,6 +934,94 @@ module tb_regs;
     expect_counters("after presets");
   endtask
 
+  // Counter events of one kind on one queue
+  function automatic events_t event_of(int kind, int q);
+    events_t e = no_events();
+    case (kind)
+      0: begin
+        e.link = 1'b1;
+        e.link_queue = q;
+      end
+      1: begin
+        e.adm_drop = 1'b1;
+        e.adm_drop_queue = q;
+      end
+      default: begin
+        e.unlink = 1'b1;
+        e.unlink_queue = q;
+      end
+    endcase
+    return e;
+  endfunction
+
+  function automatic logic [StatWidth-1:0] model_count(int kind, int q);
+    return kind == 0 ? enq_model[q] : kind == 1 ? drop_model[q] : push_model[q];
+  endfunction
+
+  // The low word wrapping past 2^32, and the high word latched by the low
+  // read. The counter starts near the wrap through the preset, because 2^32
+  // events at the ports take far too long to simulate.
+  task automatic test_word_wrap();
+    logic [31:0] low;
+    logic [31:0] high;
+    for (int kind = 0; kind < 3; kind++) begin
+      bit high_queue = kind == 1;
+      int q = high_queue ? PresetHigh : PresetLow;
+      logic [11:0] low_addr = counter_addr(q, 8 * kind);
+      logic [11:0] high_addr = counter_addr(q, 8 * kind + 4);
+      logic [StatWidth-1:0] want;
+
+      // One event a step across the wrap
+      preset_counter(high_queue, kind, 40'h00_FFFF_FFFD);
+      for (int step = 0; step < 5; step++) begin
+        want = model_count(kind, q);
+        read_reg(low_addr, low);
+        read_reg(high_addr, high);
+        check(low == want[31:0] && high == 32'(want[39:32]), $sformatf(
+              "counter %0d of queue %0d at %0h reads LO 0x%08h and HI 0x%08h", kind, q, want, low,
+              high));
+        present(event_of(kind, q));
+        @(negedge clk);
+        present(no_events());
+      end
+
+      // The event in the setup cycle of the LO read is in it and in the HI bits
+      preset_counter(high_queue, kind, 40'h00_FFFF_FFFF);
+      present(event_of(kind, q));
+      fork
+        read_reg(low_addr, low);
+        begin
+          @(negedge clk);
+          present(no_events());
+        end
+      join
+      read_reg(high_addr, high);
+      check(low == 32'h0 && high == 32'h1, $sformatf(
+            "counter %0d of queue %0d wrapped in the setup cycle reads LO 0x%08h and HI 0x%08h",
+            kind, q, low, high));
+
+      // Events that cross the wrap between the two reads stay out of the HI word
+      preset_counter(high_queue, kind, 40'h00_FFFF_FFFE);
+      read_reg(low_addr, low);
+      repeat (3) begin
+        present(event_of(kind, q));
+        @(negedge clk);
+      end
+      present(no_events());
+      read_reg(high_addr, high);
+      check(low == 32'hFFFF_FFFE && high == 32'h0, $sformatf(
+            "counter %0d of queue %0d read across the wrap gives LO 0x%08h and HI 0x%08h", kind, q,
+            low, high));
+      want = model_count(kind, q);
+      read_reg(low_addr, low);
+      read_reg(high_addr, high);
+      check(want == 40'h01_0000_0001 && low == 32'h1 && high == 32'h1, $sformatf(
+            "counter %0d of queue %0d past the wrap reads LO 0x%08h and HI 0x%08h", kind, q, low,
+            high));
+    end
+    expect_counters("after the word wrap");
+  endtask
+
   // Cycles from the setup of a write to the cycle whose edge stores it, seen
   // on the shadow output
   task automatic measure_write_offset(output int offset);
@@ -960,11 +1048,14 @@ module tb_regs;
   endtask
 
   // W1C of one bit with its error event in exactly one cycle of the access
+  bit irq_fell;
+
   task automatic clear_with_event(int bit_index, events_t e, int offset, int write_at);
     logic [31:0] rdata;
     bit err;
     int setup = cycle;
     bit done = 1'b0;
+    irq_fell = 1'b0;
     fork
       begin
         apb(1'b1, ErrorAddr, 32'h1 << bit_index, 4'hF, rdata, err);
@@ -975,9 +1066,14 @@ module tb_regs;
         if (cycle - setup == offset) present(e);
         else present(no_events());
         @(negedge clk);
+        if (!irq) irq_fell = 1'b1;
       end
     join
     present(no_events());
+    repeat (2) begin
+      @(negedge clk);
+      if (!irq) irq_fell = 1'b1;
+    end
     if (offset < write_at) error_model[bit_index] = 1'b0;
   endtask
 
@@ -1039,6 +1135,7 @@ module tb_regs;
         present(no_events());
         clear_with_event(bit_index, e, write_at, write_at);
         check(error_model[bit_index], "model lost an error raised with its clear");
+        check(!irq_fell, $sformatf("IRQ fell at a clear of bit %0d that met a new error", bit_index));
         expect_reg(ErrorAddr, 32'(error_model), "new error in the clear cycle");
       end
 
@@ -1180,6 +1277,7 @@ module tb_regs;
     test_errors();
     test_commit();
     test_counters();
+    test_word_wrap();
     test_error_irq();
     test_marks();
     test_back_to_back();
