@@ -90,7 +90,9 @@ cycles from what the ports showed.
    ====================  ===========================================================================
    Link (ENQ)            From the cycle after the last beat to the cycle before the packet is
                          presented. While it has not been presented, up to 40 cycles after the
-                         last beat, or the end of a run that holds it.
+                         last beat, or the end of a run that holds it. A decision that may have
+                         waited for COMMITs moves the 40 cycles to NumQueues + 34, and each
+                         further COMMIT adds NumQueues + 9.
    Drop, charge          From the start of the decision window of the packet to 16 cycles after
                          its end, plus two cycles for each victim of its run.
    Eviction (PUSH)       The same window, of the arrival that evicts.

@@ -38,6 +38,9 @@ package utm_tb_pkg;
   // Model limits
   localparam int DecideMax = 64;
   localparam int LinkMax = 40;
+  localparam int LinkIdle = 24;
+  localparam int LinkHeld = NumQueues + 18;
+  localparam int LinkHeldFurther = NumQueues + 9;
   localparam int DecideSlack = 16;
   localparam int ReleaseLag = 3;
   localparam int IdleMargin = 32;
@@ -917,7 +920,7 @@ package utm_tb_pkg;
         link.id = p.id;
         link.stage = StageLinked;
         link.t_min = t + 1;
-        link.t_max = t + LinkMax;
+        link.t_max = p.decided ? link_deadline(p) : t + LinkMax;
         events.push_back(link);
       end
     endfunction
@@ -1340,6 +1343,18 @@ package utm_tb_pkg;
       events = keep;
     endfunction
 
+    // Last cycle of the link of a packet. A decision that waits for a
+    // COMMIT moves the specification's limit from LinkIdle to LinkHeld, and
+    // each further COMMIT that holds it adds LinkHeldFurther. LinkMax keeps
+    // its margin over the limit for an egress that does not idle.
+    function longint link_deadline(utm_packet p);
+      int held = 0;
+      for (int v = 1; v < ingress.size(); v++)
+        if (ingress_from[v] <= p.decide_high && ingress_until[v] >= p.t_first) held++;
+      if (held == 0) return p.t_last + LinkMax;
+      return p.t_last + LinkMax - LinkIdle + LinkHeld + (held - 1) * LinkHeldFurther;
+    endfunction
+
     // Window of the decision start of a packet, or 0 while still open
     function bit decision_window(utm_packet p, output longint low, output longint high);
       longint bound = max2(p.t_first + DecideMax, last_run_end);
@@ -1480,6 +1495,10 @@ package utm_tb_pkg;
       int versions[$];
       p.decide_low = low;
       p.decide_high = high;
+      foreach (events[i]) begin
+        if (events[i].id == p.id && events[i].stage == StageLinked && !p.seen)
+          events[i].t_max = max2(events[i].t_max, link_deadline(p));
+      end
       decisions++;
 
       if (p.error != LenOk) cov.length_error_cg.sample(p.error);
@@ -1946,7 +1965,7 @@ package utm_tb_pkg;
       if (!x.finished) return;
       t_min = x.t_last + 1;
       if (x.seen) t_max = x.t_present - 1;
-      else t_max = after_runs(st, t_min, x.t_last + LinkMax);
+      else t_max = after_runs(st, t_min, link_deadline(x));
       if (st.status[x.id] == StEvicted)
         t_max = min2(t_max, decision_end(st, packets[st.evicted_by[x.id]]));
     endfunction
