@@ -309,6 +309,25 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
                                 to 6, random TREADY, random pause_rx on audio, classes 2    runs or more
                                 and 6 shaped, random quanta, a map and a pool COMMIT and
                                 reads in traffic
+   error_clear_race             An error event and a W1C of its bit in the same cycle and   the bit and irq at every
+                                up to three cycles apart either way, for LENGTH_ERROR and   offset, irq steady where the
+                                LOSSLESS_DROP, and W1C of COMMIT_REFUSED right behind a     two meet
+                                refused COMMIT
+   map_commit_deficit           A queue that sent a 9,216-byte packet on a 64-byte          the moved queue waits out its
+                                quantum, moved by a map COMMIT into a class with one        negative deficit and stays
+                                backlogged queue                                            within its bound
+   lookahead_window             LOOKAHEAD 0 and 31, a linked class 6 packet unpaused from   class 6 next when unpaused
+                                four cycles before the request for the next class 0 packet  before the request, class 0
+                                to twelve after it                                          after the decision window
+   pause_tx_timing              Audio one cell above and below XOFF 10 and XON 9,           every edge one cycle after the
+                                CLASS_OCCUPANCY read from four cycles before each pause_tx  change that the reads place
+                                edge to two after it
+   commit_held_link             Twelve streams of six packets of 128 to 2,000 bytes with a  every admitted packet linked
+                                map COMMIT written as they arrive, egress paused, ENQ read  within the held limit
+                                83 cycles after each last beat
+   storm_refused_pops           56 video arrivals each evicting one class 0 packet while    wide queue held past its bound,
+                                class 1 holds a queue of 9,216-byte packets that no slack   then served within one round
+                                fits beside a queue of 64-byte packets
    ===========================  ==========================================================  ===============================
 
 Port rates are the real rates in bytes per cycle at 450 MHz (1,820, 45,511 and
@@ -407,6 +426,33 @@ Limits
   arrival from the ports, because that arrival's first beat follows the
   discarded packet's last. ``pushout_release_discard`` puts the discard in the
   cycles just before the arrival, from no gap to three idle cycles.
+
+* The ports show neither the cycle of an error event nor the cycle in which
+  a W1C takes effect. ``error_clear_race`` measures both from ``irq``, which is
+  registered from the ERROR bits, so its rise after the event and its fall
+  after the clear lag by the same number of cycles. The test then places the
+  clear from three cycles before the event to three after it. In this design a
+  refused COMMIT sets its bit three cycles after its access phase, and the
+  earliest clear that the APB allows behind it takes effect later, so the same
+  cycle cannot be reached for COMMIT_REFUSED at the ports, and only later
+  clears are checked. The register unit testbench covers the same cycle for
+  the other two bits at its own ports, with ``irq`` held high.
+* The occupancy change behind a ``pause_tx`` edge is not seen at the ports
+  either. ``pause_tx_timing`` brackets it with CLASS_OCCUPANCY reads, which the
+  Registers section lets include or exclude a change in a cycle of their
+  access phase, so the edge is checked to within the length of that phase.
+* Refused pops are not seen at the ports, so the refusal term of the Progress
+  bound cannot be counted. ``storm_refused_pops`` checks that the wide queue
+  waits past its bound without refusals, which shows that the storm refused
+  it, and that after the last slack of the storm it waits no more than one
+  round of the narrow queue, because a refused pop keeps its positive deficit.
+* ``commit_held_link`` writes one COMMIT per stream. The added limit of a
+  second COMMIT that holds the same decision is in the model but no test
+  reaches it.
+* The register unit testbench starts a counter a few counts below 2^32 by
+  forcing the two halves of its register, as it does for the carry and the
+  40-bit wrap. The ports need 2^32 events, about 1.4 billion cycles with the
+  three drop sources together, which is far longer than a CI run allows.
 
 Checkers under Verilator
 ------------------------

@@ -4,6 +4,7 @@ module tb_top;
   import utm_tb_pkg::*;
   import utm_env_pkg::*;
   import utm_test_pkg::*;
+  import utm_spec_test_pkg::*;
 
   logic clk;
   int reset_cycles;
@@ -89,12 +90,13 @@ module tb_top;
     debug = $test$plusargs("UTM_DEBUG");
     void'($value$plusargs("UTM_SEED=%d", seed));
     env = new(name, seed, s_axis, m_axis, apb, ctrl);
-    if (!known_test(name)) begin
+    if (!known_test(name) && !spec_test_known(name)) begin
       finish_test($sformatf("no test named %s", name));
     end
     env.start();
     fork
-      run_test(env, name);
+      if (spec_test_known(name)) run_spec_test(env, name);
+      else run_test(env, name);
       begin
         while (cycle < env.watchdog && error_count < error_limit) @(posedge clk);
       end
