@@ -41,6 +41,8 @@ package utm_tb_pkg;
   localparam int LinkIdle = 24;
   localparam int LinkHeld = NumQueues + 18;
   localparam int LinkHeldFurther = NumQueues + 9;
+  localparam int HeldSpacing = 3;
+  localparam int HeldMax = 4;
   localparam int DecideSlack = 16;
   localparam int ReleaseLag = 3;
   localparam int IdleMargin = 32;
@@ -1355,6 +1357,16 @@ package utm_tb_pkg;
       return p.t_last + LinkMax - LinkIdle + LinkHeld + (held - 1) * LinkHeldFurther;
     endfunction
 
+    // Earlier arrivals that may still wait behind the same walk as p
+    function int held_ahead(utm_packet p, longint walk_end);
+      int count = 0;
+      foreach (epoch_packets[i]) begin
+        utm_packet x = packets[epoch_packets[i]];
+        if (x.id != p.id && x.decided && x.t_first < p.t_first && x.decide_high >= walk_end) count++;
+      end
+      return (count > HeldMax) ? HeldMax : count;
+    endfunction
+
     // Window of the decision start of a packet, or 0 while still open
     function bit decision_window(utm_packet p, output longint low, output longint high);
       longint bound = max2(p.t_first + DecideMax, last_run_end);
@@ -1362,10 +1374,13 @@ package utm_tb_pkg;
 
       if (p.finished && p.error == LenOk) bound = min2(bound, max2(p.t_last + LinkMax, last_run_end));
 
-      // An arrival held by a COMMIT written before its decision waits for the walk
+      // An arrival held by a COMMIT written before its decision waits for the
+      // walk, and the held requests are then taken three cycles apart. The
+      // beat FIFO holds at most HeldMax of them ahead of this one.
       for (int v = 1; v < ingress.size(); v++)
         if (ingress_from[v] <= bound && ingress_until[v] > bound)
-          bound = (ingress_until[v] == Never) ? Never : ingress_until[v] + 4;
+          bound = (ingress_until[v] == Never) ? Never :
+              ingress_until[v] + 4 + HeldSpacing * held_ahead(p, ingress_until[v]);
 
       // Later beats cannot enter the beat FIFO before this packet's first beat left it
       if (in_beats > p.first_beat + 17) bound = min2(bound, in_beat_time[(p.first_beat+17)%4096] + 4);
