@@ -61,7 +61,9 @@ queues at the walk.
 The specification fixes some events only within a window. A link comes after
 the last beat, a release comes between the choice and two cycles after the
 last beat, and a decision starts after the first beat, before the 17th later
-beat. For each decision the model enumerates which of these uncertain events
+beat. An arrival held by a COMMIT is decided within four cycles of the read
+that finds PENDING low, plus three cycles for each arrival held ahead of it, up
+to the four that the beat FIFO can hold. For each decision the model enumerates which of these uncertain events
 came before it, together with the pops that may land inside a pushout run
 under the pop slack rule, and gets the outcome of each scenario. When all
 scenarios agree, the outcome is checked exactly. When they differ, the model
@@ -322,9 +324,11 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
    pause_tx_timing              Audio one cell above and below XOFF 10 and XON 9,           every edge one cycle after the
                                 CLASS_OCCUPANCY read from four cycles before each pause_tx  change that the reads place
                                 edge to two after it
-   commit_held_link             Twelve streams of six packets of 128 to 2,000 bytes with a  every admitted packet linked
-                                map COMMIT written as they arrive, egress paused, ENQ read  within the held limit
-                                83 cycles after each last beat
+   commit_held_link             Twelve streams of six packets with a map COMMIT written as  every admitted packet linked
+                                they arrive, egress paused, ENQ read one cycle past the     within the limit of one or two
+                                held limit after each last beat. Every third stream is of   COMMITs
+                                64-byte packets and gets a second COMMIT as soon as
+                                PENDING falls
    storm_refused_pops           56 video arrivals each evicting one class 0 packet while    wide queue held past its bound,
                                 class 1 holds a queue of 9,216-byte packets that no slack   then served within one round
                                 fits beside a queue of 64-byte packets
@@ -446,9 +450,10 @@ Limits
   waits past its bound without refusals, which shows that the storm refused
   it, and that after the last slack of the storm it waits no more than one
   round of the narrow queue, because a refused pop keeps its positive deficit.
-* ``commit_held_link`` writes one COMMIT per stream. The added limit of a
-  second COMMIT that holds the same decision is in the model but no test
-  reaches it.
+* In ``commit_held_link`` the ports do not show which decisions a COMMIT
+  held. Every packet is read at the limit of a held decision, and the streams
+  with a second COMMIT at the limit of two, which the model's windows show
+  that some of their packets may have needed.
 * The register unit testbench starts a counter a few counts below 2^32 by
   forcing the two halves of its register, as it does for the carry and the
   40-bit wrap. The ports need 2^32 events, about 1.4 billion cycles with the

@@ -776,29 +776,57 @@ package utm_spec_test_pkg;
 
     // Links of packets whose decision may wait for a map COMMIT. Every packet
     // is read at the limit of a held decision, which also covers the others.
+    // Every third stream is of 64-byte packets, so that the beat FIFO holds
+    // several behind the walk, and gets a second COMMIT as soon as PENDING of
+    // the first is seen low, which can hold some of them again. Its packets
+    // are read at the limit of two COMMITs.
+    localparam int MovedQueue = 60;
+    int held_twice;
+
+    task poll_pending(utm_env env, ref bit pending, ref int polls, ref bit second,
+                      input utm_config next);
+      int status;
+      env.read(RegStatus, status);
+      polls++;
+      if ((status & 1) != 0) return;
+      env.model.commit_done(cycle);
+      pending = 0;
+      if (!second) return;
+      second = 0;
+      env.write(RegQueueBase + 4 * MovedQueue, next.queue_word(MovedQueue));
+      env.shadow = next.copy();
+      env.write(RegCommit, 1);
+      env.model.commit_ingress(next, cycle, Never);
+      env.model.commit_egress(next, cycle, Never);
+      pending = 1;
+    endtask
+
     task commit_held_link(utm_env env);
       localparam int Trials = 12;
       localparam int Stream = 6;
-      localparam int MovedQueue = 60;
       int checked = 0;
       int after_write = 0;
       int skipped = 0;
-      env.watchdog = 600_000;
+      env.watchdog = 800_000;
       env.apb.idle_max = 0;
+      held_twice = 0;
 
       // Each trial starts from reset, because the model keeps a branch for
       // each map that a decision in the COMMIT window may have used
       for (int trial = 0; trial < Trials && error_count < error_limit; trial++) begin
         utm_config cfg;
+        utm_config next;
         utm_packet stream[$];
         int queues[$];
         longint base[Stream];
         int value[Stream];
         bit read_done[Stream];
         longint t_write;
-        int status;
         int polls;
         bit pending;
+        bit twice = trial % 3 == 2;
+        bit second = twice;
+        int limit = twice ? LinkHeld + LinkHeldFurther : LinkHeld;
         env.reset();
         env.pause.value = 8'hFF;
         env.cycles(4);
@@ -808,12 +836,15 @@ package utm_spec_test_pkg;
         env.model.flush(cycle);
         cfg = env.shadow.copy();
         cfg.queue_class[MovedQueue] = 6;
+        next = cfg.copy();
+        next.queue_class[MovedQueue] = SpecAudioClass;
         env.write(RegQueueBase + 4 * MovedQueue, cfg.queue_word(MovedQueue));
         env.shadow = cfg.copy();
         for (int j = 0; j < Stream; j++) begin
           base[j] = env.model.branches[0].enqueued[queues[j]];
           read_done[j] = 0;
-          stream.push_back(env.packet(queues[j], env.rng.range(8 * BeatBytes, 2000)));
+          stream.push_back(env.packet(
+                           queues[j], twice ? MinLenBytes : env.rng.range(8 * BeatBytes, 2000)));
         end
 
         // COMMIT while the stream arrives, then each packet read at its limit.
@@ -831,8 +862,8 @@ package utm_spec_test_pkg;
         for (int j = 0; j < Stream && error_count < error_limit;) begin
           longint t;
           longint t_end;
-          longint target = stream[j].t_last + LinkHeld + 1;
-          if (stream[j].finished && cycle >= target - 2 - 8) begin
+          longint target = stream[j].t_last + limit + 1;
+          if (stream[j].finished && cycle >= target - 2 - 12) begin
             if (cycle > target - 2) skipped++;
             else begin
               access_at(env, 0, RegCounterBase + RegCounterStride * queues[j], 0, target, value[j],
@@ -841,27 +872,20 @@ package utm_spec_test_pkg;
               if (stream[j].t_first > t_write) after_write++;
             end
             j++;
-          end else if (pending) begin
-            env.read(RegStatus, status);
-            polls++;
-            if ((status & 1) == 0) begin
-              pending = 0;
-              env.model.commit_done(cycle);
-            end
-          end else env.cycles(1);
+          end else if (pending) poll_pending(env, pending, polls, second, next);
+          else env.cycles(1);
         end
-        while (pending && polls < 1000) begin
-          env.read(RegStatus, status);
-          polls++;
-          if ((status & 1) == 0) begin
-            pending = 0;
-            env.model.commit_done(cycle);
-          end
-        end
+        while (pending && polls < 1000) poll_pending(env, pending, polls, second, next);
         if (pending) fail("STATUS.PENDING stays set after COMMIT");
         env.probing = 1;
         settle(env, 100);
         foreach (stream[j]) begin
+          int holds = 0;
+          for (int v = 1; v < env.model.ingress.size(); v++)
+          if (env.model.ingress_from[v] <= stream[j].decide_high &&
+                env.model.ingress_until[v] >= stream[j].t_first)
+            holds++;
+          if (holds > 1) held_twice++;
           if (!read_done[j] || !stream[j].admitted) continue;
           checked++;
           if (longint'(unsigned'(value[j])) != ((base[j] + 1) & 64'hFFFF_FFFF))
@@ -871,7 +895,7 @@ package utm_spec_test_pkg;
                    "cycle %0d: ENQ_LO of queue %0d reads %0d, not %0d"
                  },
                  stream[j].describe(),
-                 LinkHeld,
+                 limit,
                  t_write,
                  queues[j],
                  value[j],
@@ -884,10 +908,13 @@ package utm_spec_test_pkg;
         env.check_registers();
       end
       note($sformatf(
-           "%0d packets read %0d cycles after their last beat, %0d of them started after the COMMIT, %0d reads skipped",
+           {
+             "%0d packets read at the limit after their last beat, %0d of them started after ",
+             "a COMMIT, %0d may have waited for two, %0d reads skipped"
+           },
            checked,
-           LinkHeld + 1,
            after_write,
+           held_twice,
            skipped
            ));
       if (after_write == 0) fail("no packet arrived after a COMMIT, so no decision waited for one");
