@@ -322,8 +322,9 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
                                 four cycles before the request for the next class 0 packet  before the request, class 0
                                 to twelve after it                                          after the decision window
    pause_tx_timing              Audio one cell above and below XOFF 10 and XON 9,           every edge one cycle after the
-                                CLASS_OCCUPANCY read from four cycles before each pause_tx  change that the reads place
-                                edge to two after it
+                                CLASS_OCCUPANCY read from six cycles before each pause_tx   first cycle of the new
+                                edge to two after it and PAUSE from four before to two      occupancy
+                                after
    commit_held_link             Twelve streams of six packets with a map COMMIT written as  every admitted packet linked
                                 they arrive, egress paused, ENQ read one cycle past the     within the limit of one or two
                                 held limit after each last beat. Every third stream is of   COMMITs
@@ -442,9 +443,16 @@ Limits
   clears are checked. The register unit testbench covers the same cycle for
   the other two bits at its own ports, with ``irq`` held high.
 * The occupancy change behind a ``pause_tx`` edge is not seen at the ports
-  either. ``pause_tx_timing`` brackets it with CLASS_OCCUPANCY reads, which the
-  Registers section lets include or exclude a change in a cycle of their
-  access phase, so the edge is checked to within the length of that phase.
+  either, and the Registers section lets a read include or exclude a change in
+  a cycle of its access phase. ``pause_tx_timing`` reads CLASS_OCCUPANCY and
+  PAUSE at every offset from the edge and finds the first offset at which each
+  shows the new level. The register unit takes both from the same cycle of the
+  access phase (a probe of the unit testbench showed this, and the
+  specification leaves that cycle free), so the two offsets give the edge to
+  the cycle. We read "one cycle after the occupancy change" for a registered
+  ``pause_tx`` as the cycle after the first one that holds the new occupancy,
+  which is two cycles after the cycle of the event that changes it, and the
+  test checks that reading.
 * Refused pops are not seen at the ports, so the refusal term of the Progress
   bound cannot be counted. ``storm_refused_pops`` checks that the wide queue
   waits past its bound without refusals, which shows that the storm refused

@@ -596,10 +596,11 @@ package utm_spec_test_pkg;
       env.check_registers();
     endtask
 
-    // A CLASS_OCCUPANCY read against the pause_tx edge of the same change. The
-    // edge in cycle turn puts the change in cycle turn - 1, which a read
-    // includes when its access phase starts after it and excludes when its
-    // access phase ends before it.
+    // A CLASS_OCCUPANCY read against the pause_tx edge of the same change.
+    // pause_tx is registered, so we take it to move in the cycle after the
+    // first cycle that holds the new occupancy, and the edge in cycle turn
+    // puts the change in cycle turn - 2. A read includes it when its access
+    // phase starts after it and excludes it when its access phase ends before.
     int determinate_reads;
 
     function void check_occupancy_read(string what, int value, longint t, longint t_end,
@@ -614,7 +615,7 @@ package utm_spec_test_pkg;
              ));
         return;
       end
-      if (t >= turn) begin
+      if (t >= turn - 1) begin
         determinate_reads++;
         if (value != new_level)
           fail($sformatf(
@@ -627,10 +628,10 @@ package utm_spec_test_pkg;
                t_end,
                value,
                turn,
-               turn - 1
+               turn - 2
                ));
       end
-      if (t_end <= turn - 2) begin
+      if (t_end <= turn - 3) begin
         determinate_reads++;
         if (value != old_level)
           fail($sformatf(
@@ -647,17 +648,64 @@ package utm_spec_test_pkg;
       end
     endfunction
 
+    // A PAUSE read returns pause_tx as in the cycle before its access phase
+    // or a cycle of it
+    function void check_pause_read(string what, int value, longint t, longint t_end, longint turn,
+                                   bit new_level);
+      bit seen = value[SpecAudioClass];
+      if (turn <= t - 1) begin
+        determinate_reads++;
+        if (seen != new_level)
+          fail($sformatf(
+               "%s: PAUSE read in cycles %0d to %0d gives pause_tx[7] %0d, which moved in cycle %0d",
+               what,
+               t,
+               t_end,
+               seen,
+               turn
+               ));
+      end
+      if (turn > t_end) begin
+        determinate_reads++;
+        if (seen == new_level)
+          fail($sformatf(
+               "%s: PAUSE read in cycles %0d to %0d gives pause_tx[7] %0d, which moved only in cycle %0d",
+               what,
+               t,
+               t_end,
+               seen,
+               turn
+               ));
+      end
+    endfunction
+
+    // Read offsets from the edge at which each register showed the old and the new level
+    int first_new[2][2];
+    int last_old [2][2];
+
+    function void note_offset(int register, int direction, int offset, bit shows_new);
+      if (shows_new && offset < first_new[register][direction])
+        first_new[register][direction] = offset;
+      if (!shows_new && offset > last_old[register][direction])
+        last_old[register][direction] = offset;
+    endfunction
+
     task pause_tx_timing(utm_env env);
       localparam int Xoff = 10;
       localparam int Xon = Xoff - 1;
-      localparam int Trials = 8;
-      int offsets[Trials] = '{0, -4, -3, -2, -1, 0, 1, 2};
+      localparam int Trials = 17;
+      localparam int OccupancyTrials = 9;
+      int offsets[Trials] = '{0, -6, -5, -4, -3, -2, -1, 0, 1, 2, -4, -3, -2, -1, 0, 1, 2};
       utm_config cfg;
       int rise_delay = -1;
       int fall_delay = -1;
       env.watchdog = 400_000;
       env.reset();
       env.apb.idle_max = 0;
+      foreach (first_new[i, j]) begin
+        first_new[i][j] = 99;
+        last_old[i][j]  = -99;
+      end
       fork
         record_edges(env);
       join_none
@@ -686,6 +734,8 @@ package utm_spec_test_pkg;
         int value = 0;
         int old_level;
         int new_level;
+        bit pause_read = trial > OccupancyTrials;
+        int address = pause_read ? RegPause : env.class_address(SpecAudioClass, RegClassOccupancy);
 
         // Rise by one audio cell behind a class 1 anchor
         old_level = env.model.branches[0].occupancy[SpecAudioClass];
@@ -694,8 +744,7 @@ package utm_spec_test_pkg;
         wait_for(env, anchor, "started");
         start = anchor.t_first;
         if (trial > 0)
-          access_at(env, 0, env.class_address(SpecAudioClass, RegClassOccupancy), 0,
-                    start + rise_delay + offsets[trial], value, t, t_end);
+          access_at(env, 0, address, 0, start + rise_delay + offsets[trial], value, t, t_end);
         wait_for(env, audio, "finished");
         settle(env, 60);
         new_level = env.model.branches[0].occupancy[SpecAudioClass];
@@ -713,9 +762,15 @@ package utm_spec_test_pkg;
           return;
         end
         if (trial == 0) rise_delay = int'(turn - start);
-        else
+        else if (pause_read) begin
+          check_pause_read($sformatf("rise, read %0d cycles from the edge", t - turn), value, t,
+                           t_end, turn, 1);
+          note_offset(1, 0, int'(t - turn), value[SpecAudioClass]);
+        end else begin
           check_occupancy_read($sformatf("rise, read %0d cycles from the edge", t - turn),
                                value & 'hFFF, t, t_end, turn, old_level, new_level);
+          note_offset(0, 0, int'(t - turn), (value & 'hFFF) == new_level);
+        end
 
         // Fall by the release of one audio packet, lookahead 0 keeping the next one back
         old_level = new_level;
@@ -725,8 +780,8 @@ package utm_spec_test_pkg;
             do @(posedge env.ctrl.clk); while (env.ctrl.pause_rx[SpecAudioClass] !== 1'b0);
             unpaused = cycle;
             if (trial > 0)
-              access_at(env, 0, env.class_address(SpecAudioClass, RegClassOccupancy), 0,
-                        unpaused + fall_delay + offsets[trial], value, t, t_end);
+              access_at(env, 0, address, 0, unpaused + fall_delay + offsets[trial], value, t,
+                        t_end);
           end
           begin
             while (!env.mac.presented && error_count < error_limit) env.cycles(1);
@@ -753,9 +808,15 @@ package utm_spec_test_pkg;
           return;
         end
         if (trial == 0) fall_delay = int'(turn - unpaused);
-        else
+        else if (pause_read) begin
+          check_pause_read($sformatf("fall, read %0d cycles from the edge", t - turn), value, t,
+                           t_end, turn, 0);
+          note_offset(1, 1, int'(t - turn), !value[SpecAudioClass]);
+        end else begin
           check_occupancy_read($sformatf("fall, read %0d cycles from the edge", t - turn),
                                value & 'hFFF, t, t_end, turn, old_level, new_level);
+          note_offset(0, 1, int'(t - turn), (value & 'hFFF) == new_level);
+        end
       end
       note($sformatf(
            {
@@ -766,8 +827,40 @@ package utm_spec_test_pkg;
            fall_delay,
            determinate_reads
            ));
-      if (determinate_reads < Trials - 1)
-        fail($sformatf("only %0d reads fell on one side of the change", determinate_reads));
+      // Both registers sample their fields in the same cycle of the access
+      // phase in the register unit, so CLASS_OCCUPANCY must show the new
+      // level from one read offset ahead of PAUSE showing pause_tx
+      for (int direction = 0; direction < 2; direction++) begin
+        string name = direction ? "fall" : "rise";
+        for (int register = 0; register < 2; register++)
+        if (last_old[register][direction] >= first_new[register][direction] ||
+              first_new[register][direction] == 99 || last_old[register][direction] == -99)
+          fail($sformatf(
+               "%s: %s reads show the old level up to offset %0d and the new from %0d",
+               name,
+               register ? "PAUSE" : "CLASS_OCCUPANCY",
+               last_old[register][direction],
+               first_new[register][direction]
+               ));
+        note($sformatf(
+             "%s: CLASS_OCCUPANCY shows the new level from read offset %0d, PAUSE from %0d",
+             name,
+             first_new[0][direction],
+             first_new[1][direction]
+             ));
+        if (first_new[1][direction] - first_new[0][direction] != 1)
+          fail($sformatf(
+               {
+                 "%s: CLASS_OCCUPANCY shows the change from read offset %0d and PAUSE shows ",
+                 "pause_tx from %0d, so pause_tx moves %0d cycles after the first cycle of the ",
+                 "new occupancy, not one"
+               },
+               name,
+               first_new[0][direction],
+               first_new[1][direction],
+               first_new[1][direction] - first_new[0][direction]
+               ));
+      end
       env.pause.value = 8'h00;
       env.wait_drained();
       check_delivery(env);
