@@ -9,9 +9,8 @@ package utm_spec_test_pkg;
   localparam int SpecControlQueue = 48;
   localparam int SpecVideoQueue = 40;
 
-  // Limits of the Timing at the ports section
+  // Scheduling decision limit of the Timing at the ports section
   localparam int DecisionLimit = 8;
-  localparam int LinkLimit = 24;
 
   class utm_spec_tests;
     // irq and pause_tx of audio, each edge at the first cycle of its new level
