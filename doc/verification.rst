@@ -61,7 +61,9 @@ queues at the walk.
 The specification fixes some events only within a window. A link comes after
 the last beat, a release comes between the choice and two cycles after the
 last beat, and a decision starts after the first beat, before the 17th later
-beat. For each decision the model enumerates which of these uncertain events
+beat. An arrival held by a COMMIT is decided within four cycles of the read
+that finds PENDING low, plus three cycles for each arrival held ahead of it, up
+to the four that the beat FIFO can hold. For each decision the model enumerates which of these uncertain events
 came before it, together with the pops that may land inside a pushout run
 under the pop slack rule, and gets the outcome of each scenario. When all
 scenarios agree, the outcome is checked exactly. When they differ, the model
@@ -90,7 +92,9 @@ cycles from what the ports showed.
    ====================  ===========================================================================
    Link (ENQ)            From the cycle after the last beat to the cycle before the packet is
                          presented. While it has not been presented, up to 40 cycles after the
-                         last beat, or the end of a run that holds it.
+                         last beat, or the end of a run that holds it. A decision that may have
+                         waited for COMMITs moves the 40 cycles to NumQueues + 34, and each
+                         further COMMIT adds NumQueues + 9.
    Drop, charge          From the start of the decision window of the packet to 16 cycles after
                          its end, plus two cycles for each victim of its run.
    Eviction (PUSH)       The same window, of the arrival that evicts.
@@ -307,6 +311,28 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
                                 to 6, random TREADY, random pause_rx on audio, classes 2    runs or more
                                 and 6 shaped, random quanta, a map and a pool COMMIT and
                                 reads in traffic
+   error_clear_race             An error event and a W1C of its bit in the same cycle and   the bit and irq at every
+                                up to three cycles apart either way, for LENGTH_ERROR and   offset, irq steady where the
+                                LOSSLESS_DROP, and W1C of COMMIT_REFUSED right behind a     two meet
+                                refused COMMIT
+   map_commit_deficit           A queue that sent a 9,216-byte packet on a 64-byte          the moved queue waits out its
+                                quantum, moved by a map COMMIT into a class with one        negative deficit and stays
+                                backlogged queue                                            within its bound
+   lookahead_window             LOOKAHEAD 0 and 31, a linked class 6 packet unpaused from   class 6 next when unpaused
+                                four cycles before the request for the next class 0 packet  before the request, class 0
+                                to twelve after it                                          after the decision window
+   pause_tx_timing              Audio one cell above and below XOFF 10 and XON 9,           every edge one cycle after the
+                                CLASS_OCCUPANCY read from six cycles before each pause_tx   first cycle of the new
+                                edge to two after it and PAUSE from four before to two      occupancy
+                                after
+   commit_held_link             Twelve streams of six packets with a map COMMIT written as  every admitted packet linked
+                                they arrive, egress paused, ENQ read one cycle past the     within the limit of one or two
+                                held limit after each last beat. Every third stream is of   COMMITs
+                                64-byte packets and gets a second COMMIT as soon as
+                                PENDING falls
+   storm_refused_pops           56 video arrivals each evicting one class 0 packet while    wide queue held past its bound,
+                                class 1 holds a queue of 9,216-byte packets that no slack   then served within one round
+                                fits beside a queue of 64-byte packets
    ===========================  ==========================================================  ===============================
 
 Port rates are the real rates in bytes per cycle at 450 MHz (1,820, 45,511 and
@@ -405,6 +431,41 @@ Limits
   arrival from the ports, because that arrival's first beat follows the
   discarded packet's last. ``pushout_release_discard`` puts the discard in the
   cycles just before the arrival, from no gap to three idle cycles.
+
+* The ports show neither the cycle of an error event nor the cycle in which
+  a W1C takes effect. ``error_clear_race`` measures both from ``irq``, which is
+  registered from the ERROR bits, so its rise after the event and its fall
+  after the clear lag by the same number of cycles. The test then places the
+  clear from three cycles before the event to three after it. In this design a
+  refused COMMIT sets its bit three cycles after its access phase, and the
+  earliest clear that the APB allows behind it takes effect later, so the same
+  cycle cannot be reached for COMMIT_REFUSED at the ports, and only later
+  clears are checked. The register unit testbench covers the same cycle for
+  the other two bits at its own ports, with ``irq`` held high.
+* The occupancy change behind a ``pause_tx`` edge is not seen at the ports
+  either, and the Registers section lets a read include or exclude a change in
+  a cycle of its access phase. ``pause_tx_timing`` reads CLASS_OCCUPANCY and
+  PAUSE at every offset from the edge and finds the first offset at which each
+  shows the new level. The register unit takes both from the same cycle of the
+  access phase (a probe of the unit testbench showed this, and the
+  specification leaves that cycle free), so the two offsets give the edge to
+  the cycle. We read "one cycle after the occupancy change" for a registered
+  ``pause_tx`` as the cycle after the first one that holds the new occupancy,
+  which is two cycles after the cycle of the event that changes it, and the
+  test checks that reading.
+* Refused pops are not seen at the ports, so the refusal term of the Progress
+  bound cannot be counted. ``storm_refused_pops`` checks that the wide queue
+  waits past its bound without refusals, which shows that the storm refused
+  it, and that after the last slack of the storm it waits no more than one
+  round of the narrow queue, because a refused pop keeps its positive deficit.
+* In ``commit_held_link`` the ports do not show which decisions a COMMIT
+  held. Every packet is read at the limit of a held decision, and the streams
+  with a second COMMIT at the limit of two, which the model's windows show
+  that some of their packets may have needed.
+* The register unit testbench starts a counter a few counts below 2^32 by
+  forcing the two halves of its register, as it does for the carry and the
+  40-bit wrap. The ports need 2^32 events, about 1.4 billion cycles with the
+  three drop sources together, which is far longer than a CI run allows.
 
 Checkers under Verilator
 ------------------------
