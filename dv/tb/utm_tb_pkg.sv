@@ -441,6 +441,7 @@ package utm_tb_pkg;
     int charged[];
     int first_class[];
     int evicted_by[];
+    int evicted_late[int];
     class_move_t moves[$];
     int occupancy[NumClasses];
     int inflight[NumClasses];
@@ -499,6 +500,7 @@ package utm_tb_pkg;
       c.charged = charged;
       c.first_class = first_class;
       c.evicted_by = evicted_by;
+      c.evicted_late = evicted_late;
       c.moves = moves;
       c.occupancy = occupancy;
       c.inflight = inflight;
@@ -535,6 +537,26 @@ package utm_tb_pkg;
           return;
         end
       end
+    endfunction
+
+    // Two branches that differ only in which arrival of a storm took which
+    // victim, or in when a run ended, decide every later packet alike
+    function bit same_future(utm_state other);
+      if (version != other.version || occupancy != other.occupancy || inflight != other.inflight ||
+          victim_last != other.victim_last || enqueued != other.enqueued || dropped != other.dropped ||
+          pushed != other.pushed || lossless_drop != other.lossless_drop ||
+          commit_refused != other.commit_refused || length_error_min != other.length_error_min ||
+          length_error_max != other.length_error_max || length_errors_min != other.length_errors_min ||
+          length_errors_max != other.length_errors_max || mismatch_min != other.mismatch_min ||
+          mismatch_max != other.mismatch_max || moves.size() != other.moves.size())
+        return 0;
+      foreach (moves[i])
+        if (moves[i].id != other.moves[i].id || moves[i].from != other.moves[i].from ||
+            moves[i].to != other.moves[i].to || moves[i].version != other.moves[i].version)
+          return 0;
+      for (int q = 0; q < NumQueues; q++) if (queue_list[q] != other.queue_list[q]) return 0;
+      return status == other.status && stage == other.stage && charged == other.charged &&
+          first_class == other.first_class;
     endfunction
 
     function void note_peak();
@@ -753,6 +775,7 @@ package utm_tb_pkg;
     int decisions;
     int ambiguous;
     int forks;
+    int merged;
     int most_branches;
     int covers[string];
     utm_coverage cov;
@@ -1613,6 +1636,7 @@ package utm_tb_pkg;
       if (p.victim_count > 0 && high + 4 + 2 * p.victim_count > last_run_end)
         last_run_end = high + 4 + 2 * p.victim_count;
       branches = next;
+      if (branches.size() > 1) merge_branches();
       if (branches.size() > most_branches) most_branches = branches.size();
       if (branches.size() > MaxBranches) begin
         fail($sformatf("the model cannot follow the design: %0d open outcomes at %s",
@@ -1621,6 +1645,59 @@ package utm_tb_pkg;
         lost = 1;
       end
       p.decided = 1;
+    endfunction
+
+    // Branches that decide the future alike become one. The merged branch
+    // keeps every run and, for each victim, the earliest and the latest
+    // arrival that took it, so the windows of the reads span both histories.
+    function void merge_branches();
+      utm_state kept[$];
+      foreach (branches[b]) begin
+        utm_state st = branches[b];
+        utm_state twin = null;
+        foreach (kept[i]) begin
+          if (kept[i].same_future(st)) begin
+            twin = kept[i];
+            break;
+          end
+        end
+        if (twin == null) begin
+          kept.push_back(st);
+          continue;
+        end
+        foreach (st.run_length[id])
+          if (!twin.run_length.exists(id) || twin.run_length[id] < st.run_length[id])
+            twin.run_length[id] = st.run_length[id];
+        twin.merged_runs = -1;
+        foreach (epoch_packets[j]) begin
+          int id = epoch_packets[j];
+          int early;
+          int late;
+          if (twin.status[id] != StEvicted) continue;
+          early = twin.evicted_by[id];
+          late = eviction_latest(twin, id);
+          if (packets[st.evicted_by[id]].decide_low < packets[early].decide_low)
+            early = st.evicted_by[id];
+          if (packets[eviction_latest(st, id)].decide_low > packets[late].decide_low)
+            late = eviction_latest(st, id);
+          twin.evicted_by[id] = early;
+          if (late != early) twin.evicted_late[id] = late;
+        end
+        for (int k = 0; k < NumClasses; k++) if (st.peak[k] > twin.peak[k]) twin.peak[k] = st.peak[k];
+        if (st.peak_total > twin.peak_total) twin.peak_total = st.peak_total;
+        merged++;
+      end
+      branches = kept;
+    endfunction
+
+    function int eviction_latest(utm_state st, int id);
+      return st.evicted_late.exists(id) ? st.evicted_late[id] : st.evicted_by[id];
+    endfunction
+
+    // Window of the eviction of a victim
+    function void eviction_window(utm_state st, int id, output longint t_min, output longint t_max);
+      t_min = packets[st.evicted_by[id]].decide_low;
+      t_max = decision_end(st, packets[eviction_latest(st, id)]);
     endfunction
 
     function void report_divergence(string reason);
@@ -1948,7 +2025,7 @@ package utm_tb_pkg;
       if (x.seen) t_max = x.t_present - 1;
       else t_max = after_runs(st, t_min, x.t_last + LinkMax);
       if (st.status[x.id] == StEvicted)
-        t_max = min2(t_max, decision_end(st, packets[st.evicted_by[x.id]]));
+        t_max = min2(t_max, decision_end(st, packets[eviction_latest(st, x.id)]));
     endfunction
 
     // A discard returns its charge once its last beat is in, before the next decision
@@ -1977,10 +2054,7 @@ package utm_tb_pkg;
             t_max = decision_end(st, x);
           end else if (status == StDiscarded) discard_window(st, x, t_min, t_max);
           ReadPushout:
-          if (status == StEvicted) begin
-            t_min = packets[st.evicted_by[x.id]].decide_low;
-            t_max = decision_end(st, packets[st.evicted_by[x.id]]);
-          end
+          if (status == StEvicted) eviction_window(st, x.id, t_min, t_max);
           default: ;
         endcase
         if (t_max < r.t) low++;
@@ -2021,8 +2095,7 @@ package utm_tb_pkg;
         e.minus = st.charged[x.id];
         e.plus = -1;
         if (status == StEvicted) begin
-          e.t_min = packets[st.evicted_by[x.id]].decide_low;
-          e.t_max = decision_end(st, packets[st.evicted_by[x.id]]);
+          eviction_window(st, x.id, e.t_min, e.t_max);
           list.push_back(e);
         end else if (status == StDiscarded) begin
           discard_window(st, x, e.t_min, e.t_max);
@@ -2197,9 +2270,9 @@ package utm_tb_pkg;
     endfunction
 
     function string summary();
-      string text = $sformatf({"%0d decisions, %0d with several possible outcomes, %0d forks, at most %0d open, ",
-                               "%0d reads settled in windows, %0d of them exact"},
-                              decisions, ambiguous, forks, most_branches, probes, exact_reads);
+      string text = $sformatf({"%0d decisions, %0d with several possible outcomes, %0d forks, %0d merged, ",
+                               "at most %0d open, %0d reads settled in windows, %0d of them exact"},
+                              decisions, ambiguous, forks, merged, most_branches, probes, exact_reads);
       if (probes > 0) begin
         read_kind_e kind = kind.first();
         text = {text, " ("};
