@@ -1122,16 +1122,29 @@ package utm_tb_pkg;
                            ref utm_outcome outcomes[$], ref int invalid);
       int count = prior.size();
       int limit;
-      bit cut_only = count > MaxUncertain;
+      bit cut_only;
       int c = cfg.queue_class[p.queue];
       int n = p.cells();
-      limit = cut_only ? count + 1 : (1 << count);
+      bit relevant[$];
+      int open[$];
+
+      // Links and pops change only in-flight cells and the victim candidates,
+      // so they matter only to a pushout arrival, and only in its victim classes
+      foreach (prior[i]) begin
+        int k = st.charged[prior[i].id];
+        bit matters = prior[i].stage == StageReleased ||
+            (cfg.klass[c].pushout && !cfg.klass[c].lossless && k < c && !cfg.klass[k].lossless);
+        relevant.push_back(matters);
+        if (matters) open.push_back(i);
+      end
+      cut_only = open.size() > MaxUncertain;
+      limit = cut_only ? open.size() + 1 : (1 << open.size());
       for (int mask = 0; mask < limit; mask++) begin
         utm_trial trial = new();
         bit ok = 1;
         bit chosen[$];
-        for (int i = 0; i < count; i++)
-          chosen.push_back(cut_only ? (i < mask) : mask[i]);
+        for (int i = 0; i < count; i++) chosen.push_back(0);
+        foreach (open[j]) chosen[open[j]] = cut_only ? (j < mask) : mask[j];
         trial.occupancy = st.occupancy;
         trial.inflight = st.inflight;
         trial.victim_last = st.victim_last;
@@ -1142,7 +1155,7 @@ package utm_tb_pkg;
           if (!chosen[i] || st.status[id] != StAdmitted) continue;
           if (st.stage[id] >= prior[i].stage) continue;
           for (int j = 0; j < count; j++) begin
-            if (chosen[j]) continue;
+            if (chosen[j] || !relevant[j]) continue;
             if (prior[j].id == id && prior[j].stage < prior[i].stage &&
                 st.stage[id] < prior[j].stage)
               ok = 0;
