@@ -455,8 +455,14 @@ package utm_env_pkg;
     // The model follows the ports every cycle
     task follow();
       logic [7:0] last_pause_tx = 0;
+      int unsigned last_refused = 0;
+      int unsigned last_meets = 0;
       forever begin
         @(posedge ctrl.clk);
+        if (refused_pops != last_refused) model.cov.queue_race_cg.sample(RaceRefusedPop);
+        if (pop_eviction_meets != last_meets) model.cov.queue_race_cg.sample(RacePopEviction);
+        last_refused = refused_pops;
+        last_meets = pop_eviction_meets;
         for (int k = 0; k < NumClasses; k++) if (ctrl.pause_tx[k] === 1'b1) saw_xoff[k] = 1;
         if (ctrl.rst_n === 1'b1) begin
           for (int k = 0; k < NumClasses; k++) begin
@@ -945,6 +951,8 @@ package utm_env_pkg;
       if (model.probe_results.size() > 0)
         fail($sformatf("%0d reads in traffic were never settled", model.probe_results.size()));
       note(model.summary());
+      note($sformatf("queue monitor: %0d pops refused, %0d pops and evictions of one queue in a cycle, %0d lost",
+                     refused_pops, queue_meets, pop_eviction_meets));
       foreach (model.covers[name]) note($sformatf("cover %s: %0d", name, model.covers[name]));
     endfunction
 

@@ -53,6 +53,13 @@ package utm_tb_pkg;
   longint cycle;
   bit debug;
 
+  // Seen at the queue manager by the monitor of the storm test, for the cover
+  // points and the test's notes only: refused pops, cycles in which a pop and
+  // an eviction requested one queue, and those of them that lost the packet
+  int unsigned refused_pops;
+  int unsigned queue_meets;
+  int unsigned pop_eviction_meets;
+
   // Failures
   int unsigned error_count;
   int unsigned error_limit = 20;
@@ -614,6 +621,11 @@ package utm_tb_pkg;
     HeldLastBeat
   } held_beat_e;
 
+  typedef enum int {
+    RaceRefusedPop,
+    RacePopEviction
+  } queue_race_e;
+
   // Functional cover points, sampled by the model and the bus models
   class utm_coverage;
 
@@ -651,6 +663,13 @@ package utm_tb_pkg;
     covergroup pushout_egress_cg with function sample(bit release_open, bit pop_open);
       release_cp: coverpoint release_open {bins run_meets_release = {1};}
       pop_cp: coverpoint pop_open {bins run_meets_pop = {1};}
+    endgroup
+
+    covergroup queue_race_cg with function sample(int race);
+      race_cp: coverpoint race {
+        bins refused_pop = {RaceRefusedPop};
+        bins pop_eviction_meet = {RacePopEviction};
+      }
     endgroup
 
     covergroup pause_tx_cg with function sample(bit level);
@@ -720,6 +739,7 @@ package utm_tb_pkg;
       map_walk_cg = new();
       commit_cg = new();
       size_cg = new();
+      queue_race_cg = new();
       backpressure_cg = new();
       reset_cg = new();
     endfunction
