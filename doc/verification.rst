@@ -73,6 +73,22 @@ that branch. A test fails when no branch is left, or when more than 64 are open
 at once, because the model can no longer check the design. Each test reports
 how many decisions had several possible outcomes.
 
+Links and pops change only in-flight cells and which packets can be victims,
+so the model enumerates them only for a pushout arrival and only in its victim
+classes. Releases are enumerated for every decision.
+
+In a video storm against a running egress nearly every decision forks, because
+a release may come before or after it. The branches soon meet again: whether a
+release comes before arrival ``i`` or before arrival ``i+1``, the victim order is
+the same, so both histories end with the same victims, queues, occupancies and
+counters, and only the arrival that took each victim differs. After each
+decision the model merges branches that agree in the status, stage and class of
+every packet, the queue lists, the round-robin pointers, the occupancies and
+in-flight cells, and every counter, since they decide every later packet alike.
+The merged branch keeps every run of both, and for each victim the earliest and
+the latest arrival that took it, so the windows of later reads cover both
+histories. Each test reports how many branches were merged.
+
 Decisions wait until the egress shows which packets may have been chosen before
 them, because a chosen packet may be released at once. With the egress quiet
 (``pause_rx`` high or nothing to send) every decision is exact. Releases only
@@ -187,6 +203,8 @@ tests' own checks.
    victim_cg           victim of class 0 to 4, runs of one, two to eight    every victim
                        and nine or more victims
    pushout_egress_cg   run with a release open, run with a pop open         every run
+   queue_race_cg       pop refused, pop and eviction requesting one queue   every refused pop or eviction, from
+                       in the same cycle with one of them refused           the queue monitor
    pause_tx_cg         XOFF, XON                                            every edge of a ``pause_tx`` bit
    pause_rx_cg         audio masked, another class masked                   every choice that passes a masked
                                                                             class holding a linked packet
@@ -199,8 +217,11 @@ tests' own checks.
                        packet
    ==================  ===================================================  ====================================
 
-Refused pops and unlinks are not seen at the ports, so a pushout run that
-meets a pop or release of the running egress stands in for them.
+Refused pops and unlinks are not seen at the ports. ``pushout_egress_cg`` shows
+runs that may have met a pop or a release of the running egress, and
+``queue_race_cg`` counts the refusals themselves from a monitor bound to the
+queue manager's pop and unlink interfaces. The monitor feeds these two bins
+only, and no check or decision of the model uses it.
 
 Tests
 -----
