@@ -1157,6 +1157,24 @@ package utm_tb_pkg;
         relevant.push_back(matters);
         if (matters) open.push_back(i);
       end
+
+      // Releases only lower occupancies, so an arrival admitted without a run
+      // before any of them is admitted alike after every one
+      if (open.size() > 0) begin
+        utm_trial base = new();
+        utm_outcome alone[$];
+        int base_invalid = 0;
+        bit none[$];
+        foreach (prior[i]) none.push_back(0);
+        base.occupancy = st.occupancy;
+        base.inflight = st.inflight;
+        base.victim_last = st.victim_last;
+        decide_trial(st, p, base, in_run, cfg, c, n, version, none, alone, base_invalid);
+        if (base_invalid == 0 && alone.size() == 1 && alone[0].admit && alone[0].victims.size() == 0) begin
+          add_outcome(outcomes, alone[0], none);
+          return;
+        end
+      end
       cut_only = open.size() > MaxUncertain;
       limit = cut_only ? open.size() + 1 : (1 << open.size());
       for (int mask = 0; mask < limit; mask++) begin
