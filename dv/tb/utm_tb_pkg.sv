@@ -58,6 +58,13 @@ package utm_tb_pkg;
   longint cycle;
   bit debug;
 
+  // Seen at the queue manager by the monitor of the storm test, for the cover
+  // points and the test's notes only: refused pops, cycles in which a pop and
+  // an eviction requested one queue, and those of them that lost the packet
+  int unsigned refused_pops;
+  int unsigned queue_meets;
+  int unsigned pop_eviction_meets;
+
   // Failures
   int unsigned error_count;
   int unsigned error_limit = 20;
@@ -446,6 +453,7 @@ package utm_tb_pkg;
     int charged[];
     int first_class[];
     int evicted_by[];
+    int evicted_late[int];
     class_move_t moves[$];
     int occupancy[NumClasses];
     int inflight[NumClasses];
@@ -504,6 +512,7 @@ package utm_tb_pkg;
       c.charged = charged;
       c.first_class = first_class;
       c.evicted_by = evicted_by;
+      c.evicted_late = evicted_late;
       c.moves = moves;
       c.occupancy = occupancy;
       c.inflight = inflight;
@@ -540,6 +549,26 @@ package utm_tb_pkg;
           return;
         end
       end
+    endfunction
+
+    // Two branches that differ only in which arrival of a storm took which
+    // victim, or in when a run ended, decide every later packet alike
+    function bit same_future(utm_state other);
+      if (version != other.version || occupancy != other.occupancy || inflight != other.inflight ||
+          victim_last != other.victim_last || enqueued != other.enqueued || dropped != other.dropped ||
+          pushed != other.pushed || lossless_drop != other.lossless_drop ||
+          commit_refused != other.commit_refused || length_error_min != other.length_error_min ||
+          length_error_max != other.length_error_max || length_errors_min != other.length_errors_min ||
+          length_errors_max != other.length_errors_max || mismatch_min != other.mismatch_min ||
+          mismatch_max != other.mismatch_max || moves.size() != other.moves.size())
+        return 0;
+      foreach (moves[i])
+        if (moves[i].id != other.moves[i].id || moves[i].from != other.moves[i].from ||
+            moves[i].to != other.moves[i].to || moves[i].version != other.moves[i].version)
+          return 0;
+      for (int q = 0; q < NumQueues; q++) if (queue_list[q] != other.queue_list[q]) return 0;
+      return status == other.status && stage == other.stage && charged == other.charged &&
+          first_class == other.first_class;
     endfunction
 
     function void note_peak();
@@ -597,6 +626,11 @@ package utm_tb_pkg;
     HeldLastBeat
   } held_beat_e;
 
+  typedef enum int {
+    RaceRefusedPop,
+    RacePopEviction
+  } queue_race_e;
+
   // Functional cover points, sampled by the model and the bus models
   class utm_coverage;
 
@@ -634,6 +668,13 @@ package utm_tb_pkg;
     covergroup pushout_egress_cg with function sample(bit release_open, bit pop_open);
       release_cp: coverpoint release_open {bins run_meets_release = {1};}
       pop_cp: coverpoint pop_open {bins run_meets_pop = {1};}
+    endgroup
+
+    covergroup queue_race_cg with function sample(int race);
+      race_cp: coverpoint race {
+        bins refused_pop = {RaceRefusedPop};
+        bins pop_eviction_meet = {RacePopEviction};
+      }
     endgroup
 
     covergroup pause_tx_cg with function sample(bit level);
@@ -703,6 +744,7 @@ package utm_tb_pkg;
       map_walk_cg = new();
       commit_cg = new();
       size_cg = new();
+      queue_race_cg = new();
       backpressure_cg = new();
       reset_cg = new();
     endfunction
@@ -758,6 +800,7 @@ package utm_tb_pkg;
     int decisions;
     int ambiguous;
     int forks;
+    int merged;
     int most_branches;
     int covers[string];
     utm_coverage cov;
@@ -1104,16 +1147,47 @@ package utm_tb_pkg;
                            ref utm_outcome outcomes[$], ref int invalid);
       int count = prior.size();
       int limit;
-      bit cut_only = count > MaxUncertain;
+      bit cut_only;
       int c = cfg.queue_class[p.queue];
       int n = p.cells();
-      limit = cut_only ? count + 1 : (1 << count);
+      bit relevant[$];
+      int open[$];
+
+      // Links and pops change only in-flight cells and the victim candidates,
+      // so they matter only to a pushout arrival, and only in its victim classes
+      foreach (prior[i]) begin
+        int k = st.charged[prior[i].id];
+        bit matters = prior[i].stage == StageReleased ||
+            (cfg.klass[c].pushout && !cfg.klass[c].lossless && k < c && !cfg.klass[k].lossless);
+        relevant.push_back(matters);
+        if (matters) open.push_back(i);
+      end
+
+      // Releases only lower occupancies, so an arrival admitted without a run
+      // before any of them is admitted alike after every one
+      if (open.size() > 0) begin
+        utm_trial base = new();
+        utm_outcome alone[$];
+        int base_invalid = 0;
+        bit none[$];
+        foreach (prior[i]) none.push_back(0);
+        base.occupancy = st.occupancy;
+        base.inflight = st.inflight;
+        base.victim_last = st.victim_last;
+        decide_trial(st, p, base, in_run, cfg, c, n, version, none, alone, base_invalid);
+        if (base_invalid == 0 && alone.size() == 1 && alone[0].admit && alone[0].victims.size() == 0) begin
+          add_outcome(outcomes, alone[0], none);
+          return;
+        end
+      end
+      cut_only = open.size() > MaxUncertain;
+      limit = cut_only ? open.size() + 1 : (1 << open.size());
       for (int mask = 0; mask < limit; mask++) begin
         utm_trial trial = new();
         bit ok = 1;
         bit chosen[$];
-        for (int i = 0; i < count; i++)
-          chosen.push_back(cut_only ? (i < mask) : mask[i]);
+        for (int i = 0; i < count; i++) chosen.push_back(0);
+        foreach (open[j]) chosen[open[j]] = cut_only ? (j < mask) : mask[j];
         trial.occupancy = st.occupancy;
         trial.inflight = st.inflight;
         trial.victim_last = st.victim_last;
@@ -1124,7 +1198,7 @@ package utm_tb_pkg;
           if (!chosen[i] || st.status[id] != StAdmitted) continue;
           if (st.stage[id] >= prior[i].stage) continue;
           for (int j = 0; j < count; j++) begin
-            if (chosen[j]) continue;
+            if (chosen[j] || !relevant[j]) continue;
             if (prior[j].id == id && prior[j].stage < prior[i].stage &&
                 st.stage[id] < prior[j].stage)
               ok = 0;
@@ -1647,6 +1721,7 @@ package utm_tb_pkg;
       if (p.victim_count > 0 && high + 4 + 2 * p.victim_count > last_run_end)
         last_run_end = high + 4 + 2 * p.victim_count;
       branches = next;
+      if (branches.size() > 1) merge_branches();
       if (branches.size() > most_branches) most_branches = branches.size();
       if (branches.size() > MaxBranches) begin
         fail($sformatf("the model cannot follow the design: %0d open outcomes at %s",
@@ -1655,6 +1730,59 @@ package utm_tb_pkg;
         lost = 1;
       end
       p.decided = 1;
+    endfunction
+
+    // Branches that decide the future alike become one. The merged branch
+    // keeps every run and, for each victim, the earliest and the latest
+    // arrival that took it, so the windows of the reads span both histories.
+    function void merge_branches();
+      utm_state kept[$];
+      foreach (branches[b]) begin
+        utm_state st = branches[b];
+        utm_state twin = null;
+        foreach (kept[i]) begin
+          if (kept[i].same_future(st)) begin
+            twin = kept[i];
+            break;
+          end
+        end
+        if (twin == null) begin
+          kept.push_back(st);
+          continue;
+        end
+        foreach (st.run_length[id])
+          if (!twin.run_length.exists(id) || twin.run_length[id] < st.run_length[id])
+            twin.run_length[id] = st.run_length[id];
+        twin.merged_runs = -1;
+        foreach (epoch_packets[j]) begin
+          int id = epoch_packets[j];
+          int early;
+          int late;
+          if (twin.status[id] != StEvicted) continue;
+          early = twin.evicted_by[id];
+          late = eviction_latest(twin, id);
+          if (packets[st.evicted_by[id]].decide_low < packets[early].decide_low)
+            early = st.evicted_by[id];
+          if (packets[eviction_latest(st, id)].decide_low > packets[late].decide_low)
+            late = eviction_latest(st, id);
+          twin.evicted_by[id] = early;
+          if (late != early) twin.evicted_late[id] = late;
+        end
+        for (int k = 0; k < NumClasses; k++) if (st.peak[k] > twin.peak[k]) twin.peak[k] = st.peak[k];
+        if (st.peak_total > twin.peak_total) twin.peak_total = st.peak_total;
+        merged++;
+      end
+      branches = kept;
+    endfunction
+
+    function int eviction_latest(utm_state st, int id);
+      return st.evicted_late.exists(id) ? st.evicted_late[id] : st.evicted_by[id];
+    endfunction
+
+    // Window of the eviction of a victim
+    function void eviction_window(utm_state st, int id, output longint t_min, output longint t_max);
+      t_min = packets[st.evicted_by[id]].decide_low;
+      t_max = decision_end(st, packets[eviction_latest(st, id)]);
     endfunction
 
     function void report_divergence(string reason);
@@ -1982,7 +2110,7 @@ package utm_tb_pkg;
       if (x.seen) t_max = x.t_present - 1;
       else t_max = after_runs(st, t_min, link_deadline(x));
       if (st.status[x.id] == StEvicted)
-        t_max = min2(t_max, decision_end(st, packets[st.evicted_by[x.id]]));
+        t_max = min2(t_max, decision_end(st, packets[eviction_latest(st, x.id)]));
     endfunction
 
     // A discard returns its charge once its last beat is in, before the next decision
@@ -2011,10 +2139,7 @@ package utm_tb_pkg;
             t_max = decision_end(st, x);
           end else if (status == StDiscarded) discard_window(st, x, t_min, t_max);
           ReadPushout:
-          if (status == StEvicted) begin
-            t_min = packets[st.evicted_by[x.id]].decide_low;
-            t_max = decision_end(st, packets[st.evicted_by[x.id]]);
-          end
+          if (status == StEvicted) eviction_window(st, x.id, t_min, t_max);
           default: ;
         endcase
         if (t_max < r.t) low++;
@@ -2055,8 +2180,7 @@ package utm_tb_pkg;
         e.minus = st.charged[x.id];
         e.plus = -1;
         if (status == StEvicted) begin
-          e.t_min = packets[st.evicted_by[x.id]].decide_low;
-          e.t_max = decision_end(st, packets[st.evicted_by[x.id]]);
+          eviction_window(st, x.id, e.t_min, e.t_max);
           list.push_back(e);
         end else if (status == StDiscarded) begin
           discard_window(st, x, e.t_min, e.t_max);
@@ -2231,9 +2355,9 @@ package utm_tb_pkg;
     endfunction
 
     function string summary();
-      string text = $sformatf({"%0d decisions, %0d with several possible outcomes, %0d forks, at most %0d open, ",
-                               "%0d reads settled in windows, %0d of them exact"},
-                              decisions, ambiguous, forks, most_branches, probes, exact_reads);
+      string text = $sformatf({"%0d decisions, %0d with several possible outcomes, %0d forks, %0d merged, ",
+                               "at most %0d open, %0d reads settled in windows, %0d of them exact"},
+                              decisions, ambiguous, forks, merged, most_branches, probes, exact_reads);
       if (probes > 0) begin
         read_kind_e kind = kind.first();
         text = {text, " ("};
