@@ -354,6 +354,10 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
    storm_refused_pops           56 video arrivals each evicting one class 0 packet while    wide queue held past its bound,
                                 class 1 holds a queue of 9,216-byte packets that no slack   then served within one round
                                 fits beside a queue of 64-byte packets
+   storm_egress                 Three 64-byte video storms at 10 Gb/s, each starting with   every packet, counter and
+                                the egress against classes 0 to 4 backlogged with mostly    occupancy against the model,
+                                short packets of mixed sizes and random TREADY, each        refused pops and pops that met
+                                ending short of the evictable space, reads in traffic       an eviction, cycles per arrival
    ===========================  ==========================================================  ===============================
 
 Port rates are the real rates in bytes per cycle at 450 MHz (1,820, 45,511 and
@@ -440,6 +444,14 @@ Limits
   ``pause_rx`` during the audio bursts. With video pushout running against
   releases at those rates, the model opened more branches than it can follow.
   At 100 Mb/s the lower classes run.
+* A video storm that outlasts the evictable space while the egress runs is
+  not followed. Each arrival is then admitted or dropped according to whether
+  a release came before it, and the specification places a release anywhere
+  from the choice of its packet to two cycles after its last beat, which for a
+  jumbo packet at 10 Gb/s spans about 3,300 cycles and over 800 arrivals. Those
+  histories differ in their DROP counters, so they cannot be merged, and the
+  model opened more than 64 branches. ``storm_egress`` ends each storm 64
+  cells short of the evictable space.
 * The scheduler checks are bounded, not exact. The choice of the next queue is
   not predicted, only the rules above and the measured shares.
 * High-water marks, and occupancies read in traffic, are checked against

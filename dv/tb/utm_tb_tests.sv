@@ -2730,7 +2730,8 @@ package utm_test_pkg;
       "commit_status",
       "register_map",
       "admission_rules",
-      "random_mix"
+      "random_mix",
+      "storm_egress"
   };
 
   function automatic bit known_test(string name);
@@ -2794,6 +2795,7 @@ package utm_test_pkg;
       "register_map": rules.register_map(env);
       "admission_rules": rules.admission_rules(env);
       "random_mix": rules.random_mix(env);
+      "storm_egress": utm_storm_test_pkg::utm_storm_egress_test::run(env);
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
