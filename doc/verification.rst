@@ -93,8 +93,8 @@ histories. Each test reports how many branches were merged.
 
 Decisions wait until the egress shows which packets may have been chosen before
 them, because a chosen packet may be released at once. With the egress quiet
-(``pause_rx`` high or nothing to send) every decision is exact. Releases only
-cross decisions in the random-traffic tests and at slow port rates.
+(``pause_rx`` high or nothing to send) every decision is exact. Releases cross
+decisions in the random-traffic tests, the no-drop tests and storm_egress.
 
 Registers read while traffic runs are settled the same way. The model waits
 until every decision, egress packet and release that could come before the
@@ -268,7 +268,8 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
    audio_pause_full             Link-partner pause on audio while its pool fills, source    XOFF seen, no audio drop
                                 honouring XOFF
    audio_no_drop_<rate>         Audio bursts at 100 Mb/s, 2.5 Gb/s and 10 Gb/s with video   no audio drop, XOFF seen
-                                filling the rest of the buffer, XOFF delay 900 cycles
+                                filling the rest of the buffer and evicting classes 0 to 4
+                                while they are sent, XOFF delay 900 cycles
    audio_latency_<rate>         Audio into an empty queue behind jumbo packets, port        latency under serialization of
                                 shaper at the port rate, burst 0                            9,216 bytes plus 100 cycles
    video_storm                  300 64-byte video packets back to back, each evicting one   four cycles per arrival
@@ -440,10 +441,6 @@ two ``audio_behind`` tests under Verilator at about 720 seconds each, and
 Limits
 ------
 
-* At 2.5 Gb/s and 10 Gb/s the no-drop tests hold classes 0 to 6 with
-  ``pause_rx`` during the audio bursts. With video pushout running against
-  releases at those rates, the model opened more branches than it can follow.
-  At 100 Mb/s the lower classes run.
 * A video storm that outlasts the evictable space while the egress runs is
   not followed. Each arrival is then admitted or dropped according to whether
   a release came before it, and the specification places a release anywhere

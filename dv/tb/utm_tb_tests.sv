@@ -495,9 +495,6 @@ package utm_test_pkg;
       env.mac.set_rate(rate);
       env.ingress.xoff_delay = 900;
 
-      // Above 100 Mb/s the link partner holds the lower classes during the bursts,
-      // because the model cannot follow video pushout against releases at those rates
-      if (rate > Rate100M) env.pause.value = 8'h7F;
       for (int i = 0; i < 600; i++) void'(env.packet(env.rng.range(0, 39), env.rng.range(MinLenBytes, 1518)));
       for (int i = 0; i < 700; i++) void'(env.packet(env.rng.range(40, 47), mixed_length(env)));
       for (int burst = 0; burst < 6; burst++) begin
