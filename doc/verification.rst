@@ -329,10 +329,10 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
                                 Admission section, arrivals with F = -20, refused arrivals  CLASS_MISMATCH and
                                 with a TUSER mismatch or a length error                     LENGTH_ERRORS exact
    random_mix                   1,200 random packets on the queues of every class but       every packet and counter
-                                video, video storms while the link partner holds classes 0  against the model, ten pushout
-                                to 6, random TREADY, random pause_rx on audio, classes 2    runs or more
-                                and 6 shaped, random quanta, a map and a pool COMMIT and
-                                reads in traffic
+                                video, video storms that start as the link partner         against the model, ten pushout
+                                releases classes 0 to 6, random TREADY, random pause_rx on  runs or more
+                                audio, classes 2 and 6 shaped, random quanta, a map and a
+                                pool COMMIT and reads in traffic
    error_clear_race             An error event and a W1C of its bit in the same cycle and   the bit and irq at every
                                 up to three cycles apart either way, for LENGTH_ERROR and   offset, irq steady where the
                                 LOSSLESS_DROP, and W1C of COMMIT_REFUSED right behind a     two meet

@@ -2587,11 +2587,12 @@ package utm_test_pkg;
         end
         while (env.ingress.waiting.size() > per_wave / 4 && error_count < error_limit) env.cycles(100);
 
-        // Video comes only in storms, and the link partner holds classes 0 to
-        // 6 from the end of the wave on, because the model cannot follow
-        // pushout runs against releases of a running egress. The end of the
-        // wave stays in the buffer as victims.
+        // Video comes only in storms. The link partner holds classes 0 to 6
+        // from the end of the wave until the video fill is in, so that the
+        // end of the wave stays in the buffer as victims, and lets them go
+        // when the storm starts, so that the storm meets a running egress.
         begin
+          utm_packet first;
           utm_packet last;
           int fill;
           env.pause.value = 8'h7F;
@@ -2599,9 +2600,13 @@ package utm_test_pkg;
           env.cycles(1000);
           fill = free_now(env) / 32 + 4;
           for (int i = 0; i < fill; i++) void'(env.packet(VideoQueue + i % 8, 32 * CellBytes));
-          for (int i = 0; i < storm; i++) last = env.packet(VideoQueue + i % 8, MinLenBytes);
-          while (!last.finished && error_count < error_limit) env.cycles(100);
+          for (int i = 0; i < storm; i++) begin
+            last = env.packet(VideoQueue + i % 8, MinLenBytes);
+            if (i == 0) first = last;
+          end
+          while (!first.started && error_count < error_limit) env.cycles(1);
           env.pause.value = 0;
+          while (!last.finished && error_count < error_limit) env.cycles(100);
         end
 
         // The next wave starts once the egress has made room again
