@@ -93,8 +93,8 @@ histories. Each test reports how many branches were merged.
 
 Decisions wait until the egress shows which packets may have been chosen before
 them, because a chosen packet may be released at once. With the egress quiet
-(``pause_rx`` high or nothing to send) every decision is exact. Releases only
-cross decisions in the random-traffic tests and at slow port rates.
+(``pause_rx`` high or nothing to send) every decision is exact. Releases cross
+decisions in the random-traffic tests, the no-drop tests and storm_egress.
 
 Registers read while traffic runs are settled the same way. The model waits
 until every decision, egress packet and release that could come before the
@@ -268,7 +268,8 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
    audio_pause_full             Link-partner pause on audio while its pool fills, source    XOFF seen, no audio drop
                                 honouring XOFF
    audio_no_drop_<rate>         Audio bursts at 100 Mb/s, 2.5 Gb/s and 10 Gb/s with video   no audio drop, XOFF seen
-                                filling the rest of the buffer, XOFF delay 900 cycles
+                                filling the rest of the buffer and evicting classes 0 to 4
+                                while they are sent, XOFF delay 900 cycles
    audio_latency_<rate>         Audio into an empty queue behind jumbo packets, port        latency under serialization of
                                 shaper at the port rate, burst 0                            9,216 bytes plus 100 cycles
    video_storm                  300 64-byte video packets back to back, each evicting one   four cycles per arrival
@@ -328,10 +329,10 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
                                 Admission section, arrivals with F = -20, refused arrivals  CLASS_MISMATCH and
                                 with a TUSER mismatch or a length error                     LENGTH_ERRORS exact
    random_mix                   1,200 random packets on the queues of every class but       every packet and counter
-                                video, video storms while the link partner holds classes 0  against the model, ten pushout
-                                to 6, random TREADY, random pause_rx on audio, classes 2    runs or more
-                                and 6 shaped, random quanta, a map and a pool COMMIT and
-                                reads in traffic
+                                video, video storms that start as the link partner         against the model, ten pushout
+                                releases classes 0 to 6, random TREADY, random pause_rx on  runs or more
+                                audio, classes 2 and 6 shaped, random quanta, a map and a
+                                pool COMMIT and reads in traffic
    error_clear_race             An error event and a W1C of its bit in the same cycle and   the bit and irq at every
                                 up to three cycles apart either way, for LENGTH_ERROR and   offset, irq steady where the
                                 LOSSLESS_DROP, and W1C of COMMIT_REFUSED right behind a     two meet
@@ -354,6 +355,10 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
    storm_refused_pops           56 video arrivals each evicting one class 0 packet while    wide queue held past its bound,
                                 class 1 holds a queue of 9,216-byte packets that no slack   then served within one round
                                 fits beside a queue of 64-byte packets
+   storm_egress                 Three 64-byte video storms at 10 Gb/s, each starting with   every packet, counter and
+                                the egress against classes 0 to 4 backlogged with mostly    occupancy against the model,
+                                short packets of mixed sizes and random TREADY, each        refused pops and pops that met
+                                ending short of the evictable space, reads in traffic       an eviction, cycles per arrival
    ===========================  ==========================================================  ===============================
 
 Port rates are the real rates in bytes per cycle at 450 MHz (1,820, 45,511 and
@@ -436,10 +441,14 @@ two ``audio_behind`` tests under Verilator at about 720 seconds each, and
 Limits
 ------
 
-* At 2.5 Gb/s and 10 Gb/s the no-drop tests hold classes 0 to 6 with
-  ``pause_rx`` during the audio bursts. With video pushout running against
-  releases at those rates, the model opened more branches than it can follow.
-  At 100 Mb/s the lower classes run.
+* A video storm that outlasts the evictable space while the egress runs is
+  not followed. Each arrival is then admitted or dropped according to whether
+  a release came before it, and the specification places a release anywhere
+  from the choice of its packet to two cycles after its last beat, which for a
+  jumbo packet at 10 Gb/s spans about 3,300 cycles and over 800 arrivals. Those
+  histories differ in their DROP counters, so they cannot be merged, and the
+  model opened more than 64 branches. ``storm_egress`` ends each storm 64
+  cells short of the evictable space.
 * The scheduler checks are bounded, not exact. The choice of the next queue is
   not predicted, only the rules above and the measured shares.
 * High-water marks, and occupancies read in traffic, are checked against
