@@ -406,15 +406,25 @@ design was still changing while they were taken.
    audio_behind_control_100m  worst 331,876 cycles                331,957 cycles
    audio_behind_jumbo_100m    worst 331,876 cycles                331,957 cycles
    audio_no_drop_100m         no drop, peak 639 of 832 cells      no drop
-   audio_no_drop_2g5          no drop, peak 638 of 832 cells      no drop
-   audio_no_drop_10g          no drop, peak 624 of 832 cells      no drop
+   audio_no_drop_2g5          no drop, peak 635 of 832 cells      no drop
+   audio_no_drop_10g          no drop, peak 621 of 832 cells      no drop
    xoff_map_commit            no drop, peak 570 of 832 cells      no drop
    video_storm                4.96 cycles per arrival             4 cycles
    video_storm_share          21 class-1 packets in 1,486 cycles  10 packets, the test's minimum
    pool_overclaim             longest ingress stall 4 cycles      208 cycles, the test's limit
    utilization_10g            1.000                               0.99
    dwrr_shares                largest class error 0.03 %          2 %
+   storm_egress               4.00 cycles per arrival in each of  reported, no target
+                              the three storms
    =========================  ==================================  ==============================
+
+The rows of ``audio_no_drop_2g5``, ``audio_no_drop_10g`` and ``storm_egress``
+come from a later ``make test`` of those tests alone, after classes 0 to 4 were
+let run during the audio bursts, and both simulators gave the same figures.
+In that run ``storm_egress`` had 144 to 194 victims in each storm, 29 or 36
+refused pops and two or six pops that met the eviction of their packet, and
+the model had at most 35 branches open under the simulator and 60 under
+Verilator, against its limit of 64.
 
 ``video_storm`` fails on the design and stands in ``dv/known_issues.list``.
 Every other top-level test passes on both simulators. An earlier state of the
