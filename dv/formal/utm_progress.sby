@@ -13,9 +13,9 @@ queue: depth 3
 ~queue: mode bmc
 reach_queue: depth 24
 reach_queue: expect fail
-# The queue part stops at 30 steps. At 32 steps bmc3 had passed the 31st step
-# after 641 seconds and did not finish the 32nd within the limit.
-bound_queue: depth 30
+# The queue part stops at 31 steps, because bmc3 does not finish the 32nd
+# within the limit.
+bound_queue: depth 31
 bound_class: depth 32
 reach: depth 30
 reach: expect fail
