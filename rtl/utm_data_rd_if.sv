@@ -1,4 +1,4 @@
-// Beat reads from the data buffer, data one cycle after the address
+// Beat reads from the data buffer, data four cycles after the address
 interface utm_data_rd_if;
   import utm_pkg::*;
 
