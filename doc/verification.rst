@@ -225,13 +225,15 @@ Refused pops and unlinks are not seen at the ports. ``pushout_egress_cg`` shows
 runs that may have met a pop or a release of the running egress, and
 ``queue_race_cg`` counts the refusals themselves from a monitor bound to the
 queue manager's pop and unlink interfaces. The monitor feeds these two bins
-only, and no check or decision of the model uses it.
+and the notes of ``storm_egress``, which fails unless both events happen in
+its storms. No check or decision of the model uses it.
 
 Tests
 -----
 
-The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
-``make test``.
+``make test`` runs every test of ``dv/tests.list``. The top-level tests stand
+there as ``top_<name>``, and the unit testbenches of the second table below
+under their own names.
 
 .. table:: Tests and what they cover
 
@@ -272,8 +274,9 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
                                 while they are sent, XOFF delay 900 cycles
    audio_latency_<rate>         Audio into an empty queue behind jumbo packets, port        latency under serialization of
                                 shaper at the port rate, burst 0                            9,216 bytes plus 100 cycles
-   video_storm                  300 64-byte video packets back to back, each evicting one   four cycles per arrival
-                                64-byte packet
+   video_storm                  300 64-byte video packets back to back, each evicting one   four cycles per arrival, the
+                                64-byte packet, then storms of 150 and 75 arrivals that     other two storms reported
+                                evict two and four packets each
    utilization_10g              Mixed sizes at 10 Gb/s, quantum 1,500 under the longest     0.99 of the wire
                                 packet
    dwrr_shares                  Four classes with quanta 1:2:3:4 over 10,000 packets,       class shares within 2 %, queue
@@ -329,7 +332,7 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
                                 Admission section, arrivals with F = -20, refused arrivals  CLASS_MISMATCH and
                                 with a TUSER mismatch or a length error                     LENGTH_ERRORS exact
    random_mix                   1,200 random packets on the queues of every class but       every packet and counter
-                                video, video storms that start as the link partner         against the model, ten pushout
+                                video, video storms that start as the link partner          against the model, ten pushout
                                 releases classes 0 to 6, random TREADY, random pause_rx on  runs or more
                                 audio, classes 2 and 6 shaped, random quanta, a map and a
                                 pool COMMIT and reads in traffic
@@ -364,6 +367,53 @@ The tests are listed in ``dv/tests.list`` as ``top_<name>`` and run with
 Port rates are the real rates in bytes per cycle at 450 MHz (1,820, 45,511 and
 182,044 with 16 fraction bits). Only the number of packets is scaled.
 
+Each unit testbench drives one or two units from its own models and ends with
+``TEST PASSED`` or ``TEST FAILED`` like the top-level tests. The ``_small``
+runs build the same testbench at the formal size.
+
+.. table:: Unit testbenches
+
+   ====================  ==========================================================  ==================================
+   Test                  Cases                                                       Checks
+   ====================  ==========================================================  ==================================
+   regs_unit             The registers alone behind an APB host: an access in the    every field against the register
+                         first cycle after reset, reset values, the software         tables, counters and marks
+                         header, RW fields, reserved bits and byte lanes, read-only  against the events presented,
+                         and unmapped addresses, the COMMIT check and apply,         ERROR bits and ``irq``
+                         counters with the carry, the 40-bit wrap and the low
+                         word's wrap past 2^32, a W1C meeting its error event,
+                         marks, back-to-back accesses, a second reset
+   regs_unit_small       The same at the formal size                                 as above
+   admit_unit            Admission and pushout with behavioural queues, writer and   every decision and victim against
+                         dequeue: the reset configuration, a video storm, runs of    the admission model, every counter
+                         several victims, the second victim of one class, F below    zero after each drain
+                         zero, a pop swept around a pushout decision, pops taking
+                         the victims while the unlink waits, reserves moved under
+                         a full buffer, audio pause, map walk steps around a pop,
+                         random legal configurations with COMMITs
+   admit_unit_small      The same at the formal size                                 as above
+   sched_unit            The scheduler against a behavioural queue manager and       every pop and deficit against the
+                         dequeue: strict classes, DWRR and DRR shares, 64-byte       scheduling model, or the pause and
+                         queue quanta with the decision time, random refusals        bucket rules where shapers or pause
+                         (``refuse``), one queue mostly refused                      make it inexact, every bucket
+                         (``refuse_round``), every queue of class 0 refused          against its model, waits of the
+                         (``refuse_all``), COMMITs under traffic, random pause,      refused queue against the queue
+                         random shapers, the port shaper with an early class, a      bound with its refusals
+                         100 Mb/s class shaper
+   sched_unit_small      The same at the formal size                                 as above
+   qmgr_unit             The buffer and queue managers: a link beside a pop, unlink  every outcome in issue order
+                         races, reads of descriptors still in the write buffer,      against the model, every cell free
+                         evictions behind a link, unconfirmed unlinks, an unlink     or in one queued packet after each
+                         behind a pop, the walk guard, the free list refilled by     phase
+                         splices, every splice queue filled, five mixes of random
+                         traffic, a reset in traffic
+   qmgr_unit_small       The same at the formal size                                 as above
+   qmgr_unit_evictions   The evictions behind a link alone                           as above
+   reset_defaults        ``utm_top`` leaving reset with idle inputs                  active and shadow configuration
+                                                                                     agree, no COMMIT pending
+   reset_defaults_small  The same at the formal size                                 as above
+   ====================  ==========================================================  ==================================
+
 .. table:: Design review findings and the tests that cover them
 
    =======  ==============================================================================
@@ -379,12 +429,27 @@ Port rates are the real rates in bytes per cycle at 450 MHz (1,820, 45,511 and
    8        utilization_10g, shaper_jumbo
    9        audio_behind_jumbo_100m
    10       not a simulation matter, the timing of ``make synth``
-   11       not covered: no test commits a map while a pushout run waits
+   11       map_commit_in_run
    12       xoff_map_commit
    S1       negative_free_space
    S2       pop_at_pushout, swept from 12 cycles before the decision
    S3       map_rewrite, xoff_map_commit (arrivals held by the commit)
    S4       audio_behind_control_100m
+   P1       admit_unit (second victim of one class), video_storm (runs of two and four
+            victims), and the admission checker (a run answers only once its shortfall
+            is gone)
+   P2       pushout, pushout_tail_arriving, and the admission checker (the decision sees
+            the view of the accept cycle)
+   P3       qmgr_unit, qmgr_unit_small (an unlink right behind a pop of one to three
+            packets)
+   W1       map_walk_offsets, admit_unit (walk steps around a pop). The proofs
+            ``fit_unfit`` and ``fit_counts`` would cover it but do not finish.
+   R1       sched_unit, sched_unit_small (``refuse_all``, ``refuse_round``)
+   R2       not covered: no test checks the decision window across a refused pop
+   R3       sched_unit (``refuse``, with a strict class among the refusals)
+   R4       sched_unit (``refuse_round``)
+   R5       sched_unit (buckets and shapers), utilization_10g (the fix was not taken)
+   R6       ``progress_queue_64``, ``progress_queue_2048``, ``progress_bound_queue``
    =======  ==============================================================================
 
 Results
@@ -393,7 +458,10 @@ Results
 Every top-level test was run on both simulators by the test runner that
 ``make test`` calls, and the figures below come from that run. Verilator counts
 one cycle more on some figures because its clock starts at the other edge. The
-design was still changing while they were taken.
+design was still changing while they were taken. Since then the data buffer
+has gained three cycles of read latency, which moves the audio latency figures
+by about three cycles. The figures will be refreshed from the final run of
+``make test``.
 
 .. table:: Measured figures
 
@@ -426,11 +494,12 @@ refused pops and two or six pops that met the eviction of their packet, and
 the model had at most 35 branches open under the simulator and 60 under
 Verilator, against its limit of 64.
 
-``video_storm`` fails on the design and stands in ``dv/known_issues.list``.
-Every other top-level test passes on both simulators. An earlier state of the
-design failed ``video_storm_share``, where classes 1 and 2 sent two packets in
-the storm although their pops fit the pop slack, and the test now guards that
-case.
+The figure of ``video_storm`` was taken before pushout answered a one-victim
+run in four cycles. The test fails above 4.0 cycles per arrival, and it passed
+on both simulators after that change. No top-level test is listed as a known
+failure. An earlier state of the design failed ``video_storm_share``, where
+classes 1 and 2 sent two packets in the storm although their pops fit the pop
+slack, and the test now guards that case.
 
 In the two ``audio_behind`` tests the audio overtakes the jumbo when its last
 beat comes 14 cycles or more before the jumbo's expected first beat, and waits
@@ -442,11 +511,12 @@ whole list and measured 99.8 % of the RTL's lines (1,754 of 1,757) and 98.4 %
 of its branches (628 of 638), with no exclusion. It hit all 48 cover points:
 the 40 bins of the covergroups and the eight cover properties of the bound
 proof checkers, of which ``reach_queue_bound`` is reached only by
-``queue_bound``. The lines missed are default arms of state machines, and most
-of the branches missed are in the dequeue FIFO. That run of ``make test`` took
-24 minutes on eight cores that other jobs shared, the longest runs being the
-two ``audio_behind`` tests under Verilator at about 720 seconds each, and
-``make coverage`` then took under two seconds.
+``queue_bound``. That run came before ``queue_race_cg``, whose two bins bring
+the covergroups to 42. The lines missed are default arms of state machines,
+and most of the branches missed are in the dequeue FIFO. That run of
+``make test`` took 24 minutes on eight cores that other jobs shared, the
+longest runs being the two ``audio_behind`` tests under Verilator at about 720
+seconds each, and ``make coverage`` then took under two seconds.
 
 Limits
 ------
@@ -723,31 +793,56 @@ Progress
 ~~~~~~~~
 
 The queue bound of the Progress bound section in the Interface specification is
-checked as written. For every backlogged queue the progress ghost counts the
-decisions of its class that went to other queues, and ``progress_queue`` fails
-when the count reaches N(q), computed each cycle from the map and the quanta.
-With the two queues of class 0 at a quantum of 64 bytes N is 10, and at 2,048
-bytes it is 65. ``progress_queue_64`` and ``progress_queue_2048`` prove the
-bound without a depth limit by k-induction, with every queue quantum at that
-value and the scheduler running against a free stand-in of the queue manager.
-The induction needs lemmas: every deficit stays between 1 - 512 and its
-quantum, a pop in flight belongs to a queue with a positive deficit, the
-registered picks are positive once the settle time has run down, and a queue's
-count plus what it may still have to wait stays within its bound. The lemmas
-read the scheduler's registers and the stand-in, so they live in the harness
-only and have no concurrent twin. With the quanta left free, the same induction
-gave no answer in 25 minutes. ``progress_reach_queue`` reaches a count equal to
-N - 1 with N = 3 (a queue with a quantum of 512 bytes or more beside one of 64
-bytes or less), so the check is not looser than the formula. On a copy of the
-scheduler with one queue's debit removed, the induction fails, as it must.
+checked as written, refusal term included. For every backlogged queue the
+progress ghost counts the decisions of its class that went to other queues,
+and ``progress_queue`` fails when the count reaches N(q) plus S(q) for each
+refused pop of that queue in the wait, computed each cycle from the map and
+the quanta. A refused pop is no decision and does not add to the count, but
+the count goes on through it and the ghost counts the refusal beside it. With
+the two queues of class 0 at a quantum of 64 bytes N is 10, and at 2,048 bytes
+it is 65, with one and 32 more for each refusal. A pop of a backlogged queue is
+refused when its head does not fit the pop slack of a pushout run, and the
+scheduler then keeps that queue out of the decisions until a pop is accepted,
+so the other queues may be credited once while it is out. That round is what
+the refusal term pays for.
 
-A queue's count starts over when a pop of that queue is refused. Only the pop
-slack of a pushout run refuses a pop of a backlogged queue, and the refused
-queue then sits out the next credit round of its class. The specification does
-not say how the bound treats a refused pop, and without the restart the bound
-does not hold. With quanta of 63 and 8,256 bytes in class 0, N is 3 for the
-second queue. Its pop is refused by the slack, the first queue alone gets a
-quantum and is served, and the second queue has then waited three decisions.
+The ghost's refusal count is three bits wide. Waits with up to six refusals are
+checked against their bound, and at the seventh refusal the count saturates
+and the bound is lifted for the rest of that wait. A wait through seven or
+more refusals is therefore not checked at all, which is a limit of the proof.
+
+``progress_queue_64`` and ``progress_queue_2048`` prove the bound without a
+depth limit by k-induction, with every queue quantum at that value and the
+scheduler running against a free stand-in of the queue manager, which may
+refuse any pop that an open pop slack limits. The induction needs seven lemmas:
+
+* every deficit stays between 1 - 512 and its quantum,
+* a pop in flight belongs to a positive queue of the chosen class with a legal
+  length, and the stand-in answers for the queue the scheduler chose,
+* a refused queue keeps a positive deficit while it sits out, and its count
+  leaves room for one more round of the other queues,
+* the registered picks are positive queues of their class once the settle
+  time after a pop outcome has run down,
+* the stand-in's head packets have legal lengths,
+* a queue's count plus what it may still have to wait stays within its bound,
+* the scheduler's own copies (the signs of the deficits, the one-hot selects
+  and the debited deficit formed before the outcome) agree with the values
+  they stand for.
+
+The lemmas read the scheduler's registers and the stand-in, so they live in
+the harness only and have no concurrent twin. Before refused pops were
+counted, the same induction with the quanta left free gave no answer in 25
+minutes, and it failed, as it must, on a copy of the scheduler with one
+queue's debit removed. Neither run was repeated with the present ghost.
+``progress_reach_queue`` reaches a count equal to the bound, so the check is
+not looser than the formula.
+
+``progress_bound_queue`` checks the same queue bound with the real queue
+manager and its pop slack. It is bounded at 31 steps, because bmc3 did not
+finish the 32nd step within the limit of 840 seconds. ``progress_bound_class``
+checks, with audio shaped, that class 0 waits at most three decisions and audio
+at most one, to 32 steps. Its class waits start over in every cycle in which a
+pop slack is open, so that task checks no class wait through a refused pop.
 
 Proof results
 ~~~~~~~~~~~~~
@@ -758,7 +853,9 @@ under ``taskset -c 0,1``) but stopped after four minutes, because the machine
 was loaded by other jobs (load average about 40 on eight cores) and the tasks
 ran four to five times slower than on a quiet core, so the run would not have
 ended in time. The rows of ``order_rules`` and ``fit_counts`` come from their
-own make targets on the final tree under the same load. The rows marked
+own make targets on the final tree under the same load. The six progress rows
+are from runs of their tasks after refused pops were counted, on a machine
+with a load average of about 23, and are also marked "final". The rows marked
 "earlier" are from the last full run, with four tasks at a time on a quiet
 machine, on the tree before the stand-in. Their harness differs from the final
 tree only by logic outside their cone (the stand-in and the fit lemmas sit
@@ -815,21 +912,22 @@ processor figure, and ``fit_counts`` ended undecided after 5 seconds.
    fit_counts            Class counters within the buffer,         k-induction  none   undecided           \-         final
                          against the stand-in, with the lemmas
    fit_reach             A refusal and an admission after a run    reach        26     reached at step 25  41         earlier
-   progress_queue_64     Queue bound, every queue quantum 64       k-induction  none   pass                5          earlier
-                         bytes (N = 10)
-   progress_queue_2048   Queue bound, every queue quantum 2,048    k-induction  none   pass                10         earlier
-                         bytes (N = 65)
-   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  21         earlier
-   progress_bound        Queue bound, class 0 within 3 decisions,  BMC          32     pass                694        earlier
-                         audio within 1, all with the real queue
-                         manager
-   progress_reach        Waits of class 0 and of audio             reach        30     reached at step 20  13         earlier
+   progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                8          final
+                         quantum 64 bytes (N = 10)
+   progress_queue_2048   Queue bound with refusals, every queue    k-induction  none   pass                27         final
+                         quantum 2,048 bytes (N = 65)
+   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  22         final
+   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                342        final
+                         queue manager
+   progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                132        final
+                         1, with the real queue manager
+   progress_reach        Waits of class 0 and of audio             reach        30     reached at step 20  15         final
    ====================  ========================================  ===========  =====  ==================  =========  ========
 
 The processor seconds of the tasks that end on their own add up to about
-2,100, and the two tasks that run to their limit add about 1,800 with the
-minute that sby is given to stop. On two cores that is at least 32 minutes,
-above the 25 that CI can spend on formal on a two-core machine, and on eight
+1,900, with the progress rows as measured under load, and the two tasks that
+run to their limit add about 1,800 with the minute that sby is given to stop.
+On two cores that is at least 31 minutes, above the 25 that CI can spend on formal on a two-core machine, and on eight
 cores the 900 seconds of a task at its limit set the length of the run. Until
 those tasks close, ``make formal`` therefore takes about 15 minutes on eight
 quiet cores and more than half an hour on two. ``fit_start`` runs to 21 steps,
