@@ -6,5 +6,7 @@
 ../tb/utm_tb_if.sv
 ../tb/utm_tb_pkg.sv
 ../tb/utm_tb_env.sv
+../tb/utm_tb_storm_egress.sv
 ../tb/utm_tb_tests.sv
+../tb/utm_tb_spec_tests.sv
 ../tb/tb_top.sv
