@@ -2865,6 +2865,11 @@ package utm_test_pkg;
     // from it: a 1,024-byte packet of a paused class is being written when the
     // COMMIT comes, and the walk waits for its link. Each round starts that
     // packet one cycle later, so the read lands at every phase of the pops.
+    // A pop that falls in the hold is taken at its end and the next ones catch
+    // up, so in those rounds the pops follow the COMMIT instead of the step and
+    // one phase is lost. We call the COMMIT 11 cycles after the packet's first
+    // beat, which puts the lost phase on offset 1 for queue 9 and 6 for queue 0,
+    // where no check needs it.
     // Each round starts from reset, so a round that goes wrong leaves the
     // others intact.
     static task walk_near_pops(utm_env env, int q, int away, int rounds);
@@ -2881,7 +2886,7 @@ package utm_test_pkg;
         env.pause.value = ~8'((1 << home) | (1 << away));
         env.cycles(20 + i);
         block = env.packet(BlockQueue, 8 * CellBytes);
-        lead_by(env, block, 8);
+        lead_by(env, block, 11);
         move_queue(env, q, away);
         if (walk_read_cycle[q] <= block.t_last)
           fail($sformatf("the walk read queue %0d before %s was written", q, block.describe()));
