@@ -455,68 +455,57 @@ runs build the same testbench at the formal size.
 Results
 -------
 
-Every top-level test was run on both simulators by the test runner that
-``make test`` calls, and the figures below come from that run. Verilator counts
-one cycle more on some figures because its clock starts at the other edge. The
-design was still changing while they were taken. Since then the data buffer
-has gained three cycles of read latency, which moves the audio latency figures
-by about three cycles. The figures will be refreshed from the final run of
-``make test``.
+The figures below come from the test reports of one run of ``make test`` on
+the final tree, on both simulators. Verilator counts one cycle more on some
+figures because its clock starts at the other edge, and the table gives the
+larger figure.
 
 .. table:: Measured figures
 
    =========================  ==================================  ==============================
    Test                       Figure                              Target
    =========================  ==================================  ==============================
-   audio_latency_100m         worst 268,055 cycles                331,957 cycles
-   audio_latency_2g5          worst 9,425 cycles                  13,371 cycles
-   audio_latency_10g          worst 2,878 cycles                  3,417 cycles
-   audio_behind_control_100m  worst 331,876 cycles                331,957 cycles
-   audio_behind_jumbo_100m    worst 331,876 cycles                331,957 cycles
+   audio_latency_100m         worst 268,059 cycles                331,957 cycles
+   audio_latency_2g5          worst 9,429 cycles                  13,371 cycles
+   audio_latency_10g          worst 2,877 cycles                  3,417 cycles
+   audio_behind_control_100m  worst 331,879 cycles                331,957 cycles
+   audio_behind_jumbo_100m    worst 331,879 cycles                331,957 cycles
    audio_no_drop_100m         no drop, peak 639 of 832 cells      no drop
    audio_no_drop_2g5          no drop, peak 635 of 832 cells      no drop
    audio_no_drop_10g          no drop, peak 621 of 832 cells      no drop
    xoff_map_commit            no drop, peak 570 of 832 cells      no drop
-   video_storm                4.96 cycles per arrival             4 cycles
-   video_storm_share          21 class-1 packets in 1,486 cycles  10 packets, the test's minimum
-   pool_overclaim             longest ingress stall 4 cycles      208 cycles, the test's limit
+   video_storm                4.00 cycles per arrival, answer     4 cycles
+                              3 cycles after the request
+   video_storm_share          17 class-1 packets in 1,199 cycles  10 packets, the test's minimum
+   pool_overclaim             longest ingress stall 0 cycles      208 cycles, the test's limit
    utilization_10g            1.000                               0.99
-   dwrr_shares                largest class error 0.03 %          2 %
+   dwrr_shares                largest class error 0.3 %           2 %
    storm_egress               4.00 cycles per arrival in each of  reported, no target
                               the three storms
    =========================  ==================================  ==============================
 
-The rows of ``audio_no_drop_2g5``, ``audio_no_drop_10g`` and ``storm_egress``
-come from a later ``make test`` of those tests alone, after classes 0 to 4 were
-let run during the audio bursts, and both simulators gave the same figures.
 In that run ``storm_egress`` had 144 to 194 victims in each storm, 29 or 36
 refused pops and two or six pops that met the eviction of their packet, and
 the model had at most 35 branches open under the simulator and 60 under
-Verilator, against its limit of 64.
-
-The figure of ``video_storm`` was taken before pushout answered a one-victim
-run in four cycles. The test fails above 4.0 cycles per arrival, and it passed
-on both simulators after that change. No top-level test is listed as a known
+Verilator, against its limit of 64. No top-level test is listed as a known
 failure. An earlier state of the design failed ``video_storm_share``, where
 classes 1 and 2 sent two packets in the storm although their pops fit the pop
 slack, and the test now guards that case.
 
 In the two ``audio_behind`` tests the audio overtakes the jumbo when its last
-beat comes 14 cycles or more before the jumbo's expected first beat, and waits
-for it from 13 cycles on, on both simulators. The worst latency is that of the
-first waiting sample.
+beat comes 17 cycles or more before the jumbo's expected first beat, and waits
+for it from 16 cycles on, on both simulators. These offsets grew by three
+cycles with the read latency of the data buffer. The worst latency is that of
+the first waiting sample.
 
-``make coverage`` merged the 47 Verilator runs that ``make test`` left of the
-whole list and measured 99.8 % of the RTL's lines (1,754 of 1,757) and 98.4 %
-of its branches (628 of 638), with no exclusion. It hit all 48 cover points:
-the 40 bins of the covergroups and the eight cover properties of the bound
-proof checkers, of which ``reach_queue_bound`` is reached only by
-``queue_bound``. That run came before ``queue_race_cg``, whose two bins bring
-the covergroups to 42. The lines missed are default arms of state machines,
-and most of the branches missed are in the dequeue FIFO. That run of
-``make test`` took 24 minutes on eight cores that other jobs shared, the
-longest runs being the two ``audio_behind`` tests under Verilator at about 720
-seconds each, and ``make coverage`` then took under two seconds.
+``make coverage`` merged the 61 Verilator runs of the same ``make test`` and
+measured 99.8 % of the RTL's lines (1,908 of 1,911) and 98.2 % of its branches
+(690 of 702), with no exclusion. It hit all 50 cover points: the 42 bins of
+the covergroups and the eight cover properties of the bound proof checkers,
+of which ``reach_queue_bound`` is reached only by ``queue_bound``. The lines
+missed are default arms of state machines, and most of the branches missed
+are in the dequeue FIFO and in the address fields of the data buffer, whose
+conditions are constant at each size.
 
 Limits
 ------
