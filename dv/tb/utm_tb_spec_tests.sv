@@ -689,6 +689,21 @@ package utm_spec_test_pkg;
         last_old[register][direction] = offset;
     endfunction
 
+    // One read near a pause_tx edge, of PAUSE or of CLASS_OCCUPANCY
+    function void check_edge_read(int direction, bit pause_read, int value, longint t,
+                                  longint t_end, longint turn, int old_level, int new_level);
+      string what = $sformatf(
+          "%s, read %0d cycles from the edge", direction ? "fall" : "rise", t - turn
+      );
+      if (pause_read) begin
+        check_pause_read(what, value, t, t_end, turn, !direction);
+        note_offset(1, direction, int'(t - turn), value[SpecAudioClass] == !direction);
+      end else begin
+        check_occupancy_read(what, value & 'hFFF, t, t_end, turn, old_level, new_level);
+        note_offset(0, direction, int'(t - turn), (value & 'hFFF) == new_level);
+      end
+    endfunction
+
     task pause_tx_timing(utm_env env);
       localparam int Xoff = 10;
       localparam int Xon = Xoff - 1;
@@ -761,15 +776,7 @@ package utm_spec_test_pkg;
           return;
         end
         if (trial == 0) rise_delay = int'(turn - start);
-        else if (pause_read) begin
-          check_pause_read($sformatf("rise, read %0d cycles from the edge", t - turn), value, t,
-                           t_end, turn, 1);
-          note_offset(1, 0, int'(t - turn), value[SpecAudioClass]);
-        end else begin
-          check_occupancy_read($sformatf("rise, read %0d cycles from the edge", t - turn),
-                               value & 'hFFF, t, t_end, turn, old_level, new_level);
-          note_offset(0, 0, int'(t - turn), (value & 'hFFF) == new_level);
-        end
+        else check_edge_read(0, pause_read, value, t, t_end, turn, old_level, new_level);
 
         // Fall by the release of one audio packet, lookahead 0 keeping the next one back
         old_level = new_level;
@@ -807,15 +814,7 @@ package utm_spec_test_pkg;
           return;
         end
         if (trial == 0) fall_delay = int'(turn - unpaused);
-        else if (pause_read) begin
-          check_pause_read($sformatf("fall, read %0d cycles from the edge", t - turn), value, t,
-                           t_end, turn, 0);
-          note_offset(1, 1, int'(t - turn), !value[SpecAudioClass]);
-        end else begin
-          check_occupancy_read($sformatf("fall, read %0d cycles from the edge", t - turn),
-                               value & 'hFFF, t, t_end, turn, old_level, new_level);
-          note_offset(0, 1, int'(t - turn), (value & 'hFFF) == new_level);
-        end
+        else check_edge_read(1, pause_read, value, t, t_end, turn, old_level, new_level);
       end
       note($sformatf(
            {
