@@ -7,6 +7,7 @@ utm_tb_if.sv
 utm_tb_pkg.sv
 utm_tb_env.sv
 utm_tb_storm_egress.sv
+utm_tb_storm_exhaust.sv
 utm_tb_tests.sv
 utm_tb_spec_tests.sv
 utm_tb_walk_cover.sv

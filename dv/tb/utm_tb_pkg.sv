@@ -45,6 +45,11 @@ package utm_tb_pkg;
   localparam int HeldMax = 4;
   localparam int DecideSlack = 16;
   localparam int ReleaseLag = 3;
+
+  // Earliest release of a packet that leaves: ReleaseCycles after the beat
+  // ReleaseBeats before its last is accepted at the egress
+  localparam int ReleaseBeats = 8;
+  localparam int ReleaseCycles = 0;
   localparam int IdleMargin = 32;
   localparam int RunCycles = 160;
   localparam int MaxBranches = 64;
@@ -165,6 +170,8 @@ package utm_tb_pkg;
     int outcomes;
     bit admitted;
     int victim_count;
+    int free_seen;
+    int evictable_seen;
     longint decide_low;
     longint decide_high;
 
@@ -779,6 +786,8 @@ package utm_tb_pkg;
     longint chosen_beats;
     bit line_busy;
     longint line_idle_since;
+    utm_packet egress_current;
+    int egress_current_beats;
     bit pause_rx_history[NumClasses][HistoryDepth];
     bit pause_tx_history[NumClasses][HistoryDepth];
     longint flush_until;
@@ -854,6 +863,8 @@ package utm_tb_pkg;
       out_beats = 0;
       line_busy = 0;
       line_idle_since = t;
+      egress_current = null;
+      egress_current_beats = 0;
       flush_until = -1;
       last_run_end = -1;
     endfunction
@@ -1032,10 +1043,25 @@ package utm_tb_pkg;
       events.push_back(pop);
       freeing.id = p.id;
       freeing.stage = StageReleased;
-      freeing.t_min = p.choose_low;
+      freeing.t_min = (release_beat(p) >= 0) ? Never : p.choose_low;
       freeing.t_max = Never;
       events.push_back(freeing);
       egress_pending.push_back(p.id);
+      egress_current = p;
+      egress_current_beats = 0;
+    endfunction
+
+    // Beat of a packet after whose acceptance its release may come, or -1
+    // when the packet is too short to have one
+    function int release_beat(utm_packet p);
+      return beats_of_length(p.length) - 1 - ReleaseBeats;
+    endfunction
+
+    // The release of a packet cannot precede that beat, and a decision that
+    // ends before the beat is accepted never sees it
+    function void release_from(utm_packet p, longint t);
+      foreach (events[i])
+        if (events[i].id == p.id && events[i].stage == StageReleased) events[i].t_min = t + ReleaseCycles;
     endfunction
 
     // A class masked by pause_rx while it holds a linked packet that another
@@ -1060,6 +1086,10 @@ package utm_tb_pkg;
     function void egress_beat(longint t);
       out_beat_time[out_beats%4096] = t;
       out_beats++;
+      if (egress_current != null) begin
+        if (egress_current_beats == release_beat(egress_current)) release_from(egress_current, t);
+        egress_current_beats++;
+      end
       if (out_beats >= chosen_beats) begin
         line_busy = 0;
         line_idle_since = t;
@@ -1685,6 +1715,11 @@ package utm_tb_pkg;
           end
         end
         if (b == 0) begin
+          utm_trial view = new();
+          view.occupancy = st.occupancy;
+          view.inflight = st.inflight;
+          p.free_seen = free_space(st.occupancy, ingress[outcomes[0].version]);
+          p.evictable_seen = evictable(view, outcomes[0].klass, ingress[outcomes[0].version]);
           p.outcomes = outcomes.size();
           p.admitted = outcomes[0].admit;
           p.victim_count = outcomes[0].victims.size();

@@ -2733,7 +2733,8 @@ package utm_test_pkg;
       "register_map",
       "admission_rules",
       "random_mix",
-      "storm_egress"
+      "storm_egress",
+      "storm_exhaust"
   };
 
   function automatic bit known_test(string name);
@@ -2798,6 +2799,7 @@ package utm_test_pkg;
       "admission_rules": rules.admission_rules(env);
       "random_mix": rules.random_mix(env);
       "storm_egress": utm_storm_test_pkg::utm_storm_egress_test::run(env);
+      "storm_exhaust": utm_storm_exhaust_pkg::utm_storm_exhaust_test::run(env);
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
