@@ -46,10 +46,10 @@ package utm_tb_pkg;
   localparam int DecideSlack = 16;
   localparam int ReleaseLag = 3;
 
-  // Earliest release of a packet that leaves: ReleaseCycles after the beat
-  // ReleaseBeats before its last is accepted at the egress
+  // Earliest release of a packet that leaves: ReleaseCycles after the
+  // acceptance of the beat ReleaseBeats before its last, counted across packets
   localparam int ReleaseBeats = 8;
-  localparam int ReleaseCycles = 0;
+  localparam int ReleaseCycles = 2;
   localparam int IdleMargin = 32;
   localparam int RunCycles = 160;
   localparam int MaxBranches = 64;
@@ -787,7 +787,7 @@ package utm_tb_pkg;
     bit line_busy;
     longint line_idle_since;
     utm_packet egress_current;
-    int egress_current_beats;
+    longint release_index;
     bit pause_rx_history[NumClasses][HistoryDepth];
     bit pause_tx_history[NumClasses][HistoryDepth];
     longint flush_until;
@@ -864,7 +864,7 @@ package utm_tb_pkg;
       line_busy = 0;
       line_idle_since = t;
       egress_current = null;
-      egress_current_beats = 0;
+      release_index = -1;
       flush_until = -1;
       last_run_end = -1;
     endfunction
@@ -1041,27 +1041,26 @@ package utm_tb_pkg;
       pop.t_min = p.choose_low;
       pop.t_max = t;
       events.push_back(pop);
+      // A release waits for the beat ReleaseBeats before the packet's last.
+      // Until that beat is accepted the release lies past every decision
+      // the model can take, so its window opens at the beat.
+      egress_current = p;
+      release_index = out_beats + beats_of_length(p.length) - 1 - ReleaseBeats;
       freeing.id = p.id;
       freeing.stage = StageReleased;
-      freeing.t_min = (release_beat(p) >= 0) ? Never : p.choose_low;
+      freeing.t_min = p.choose_low + 1;
+      if (release_index >= out_beats) freeing.t_min = Never;
+      else if (release_index >= 0 && out_beats - release_index <= 4096)
+        freeing.t_min = max2(freeing.t_min, out_beat_time[release_index%4096] + ReleaseCycles);
       freeing.t_max = Never;
       events.push_back(freeing);
       egress_pending.push_back(p.id);
-      egress_current = p;
-      egress_current_beats = 0;
     endfunction
 
-    // Beat of a packet after whose acceptance its release may come, or -1
-    // when the packet is too short to have one
-    function int release_beat(utm_packet p);
-      return beats_of_length(p.length) - 1 - ReleaseBeats;
-    endfunction
-
-    // The release of a packet cannot precede that beat, and a decision that
-    // ends before the beat is accepted never sees it
     function void release_from(utm_packet p, longint t);
       foreach (events[i])
-        if (events[i].id == p.id && events[i].stage == StageReleased) events[i].t_min = t + ReleaseCycles;
+        if (events[i].id == p.id && events[i].stage == StageReleased)
+          events[i].t_min = max2(p.choose_low + 1, t + ReleaseCycles);
     endfunction
 
     // A class masked by pause_rx while it holds a linked packet that another
@@ -1086,10 +1085,7 @@ package utm_tb_pkg;
     function void egress_beat(longint t);
       out_beat_time[out_beats%4096] = t;
       out_beats++;
-      if (egress_current != null) begin
-        if (egress_current_beats == release_beat(egress_current)) release_from(egress_current, t);
-        egress_current_beats++;
-      end
+      if (egress_current != null && out_beats - 1 == release_index) release_from(egress_current, t);
       if (out_beats >= chosen_beats) begin
         line_busy = 0;
         line_idle_since = t;

@@ -79,9 +79,8 @@ package utm_storm_exhaust_pkg;
     function bit gate_open();
       utm_model m = env.model;
       utm_packet current = m.egress_current;
-      int left;
-      int until_release;
-      int until_choice;
+      longint until_release;
+      longint until_choice;
       if (current == null || current.done) return 0;
       foreach (m.events[i]) begin
         if (m.events[i].stage == StageReleased && m.events[i].t_max != Never &&
@@ -89,9 +88,8 @@ package utm_storm_exhaust_pkg;
           return 0;
         if (m.events[i].stage == StagePopped && m.events[i].t_max >= cycle) return 0;
       end
-      left = beats_of_length(current.length) - m.egress_current_beats;
-      until_release = m.release_beat(current) - m.egress_current_beats + 1;
-      until_choice = left - m.lookahead_bound();
+      until_release = m.release_index - m.out_beats + 1;
+      until_choice = m.chosen_beats - m.out_beats - m.lookahead_bound();
       return min2(until_release, until_choice) >= GateBeats;
     endfunction
 
