@@ -59,9 +59,11 @@ charge before the next decision, and a COMMIT moves the cells of remapped
 queues at the walk.
 
 The specification fixes some events only within a window. A link comes after
-the last beat, a release comes between the choice and two cycles after the
-last beat, and a decision starts after the first beat, before the 17th later
-beat. An arrival held by a COMMIT is decided within four cycles of the read
+the last beat, a release comes between two cycles after the beat that left
+eight beats before the packet's last (counted across packets) and two cycles
+after the last beat, and a decision starts after the first beat, before the
+17th later beat. Until that earlier beat is accepted, the release lies past
+every decision the model can take, so its window opens at that beat. An arrival held by a COMMIT is decided within four cycles of the read
 that finds PENDING low, plus three cycles for each arrival held ahead of it, up
 to the four that the beat FIFO can hold. For each decision the model enumerates which of these uncertain events
 came before it, together with the pops that may land inside a pushout run
@@ -95,6 +97,23 @@ Decisions wait until the egress shows which packets may have been chosen before
 them, because a chosen packet may be released at once. With the egress quiet
 (``pause_rx`` high or nothing to send) every decision is exact. Releases cross
 decisions in the random-traffic tests, the no-drop tests and storm_egress.
+
+A storm that outlasts the evictable space cannot be followed by merging.
+Each arrival is then admitted only on space that a release has returned, and
+a release that falls inside the decision windows of several arrivals leaves
+one history for each arrival that may have taken its space. These histories
+differ in which packets were admitted, which only the egress shows, often
+thousands of cycles later, so they never merge and soon pass the limit of 64.
+``storm_exhaust`` therefore starts each storm arrival only while no release
+and no pop can fall inside its decision window. The previous packet must be
+released, and the packet on the wire must have at least 22 beats to go before
+the beat that opens its release window and before the next packet can be
+chosen. At 10 Gb/s the MAC takes a beat at most every five cycles after its
+first two, so 22 beats outlast the 64 cycles of an open decision window and
+the cycles of a run behind it. Every decision of that storm is exact, and the
+model takes no input from inside the design. A copy of the test without this
+hold, run once on the simulator, went past 64 branches after about 2,400
+arrivals.
 
 Registers read while traffic runs are settled the same way. The model waits
 until every decision, egress packet and release that could come before the
@@ -362,6 +381,12 @@ under their own names.
                                 the egress against classes 0 to 4 backlogged with mostly    occupancy against the model,
                                 short packets of mixed sizes and random TREADY, each        refused pops and pops that met
                                 ending short of the evictable space, reads in traffic       an eviction, cycles per arrival
+   storm_exhaust                One 64-byte video storm at 10 Gb/s with random TREADY,      every packet, counter and
+                                run past the evictable space of classes 0 to 4, which are   occupancy against the model,
+                                backlogged with long packets over reserves of 100 cells     300 drops and 10 arrivals
+                                and sent meanwhile, and a 9,216-byte video arrival that     admitted on released space
+                                finds F + E short of it with E above zero, reads in         after the first drop, the
+                                traffic                                                     jumbo dropped, no victim
    ===========================  ==========================================================  ===============================
 
 Port rates are the real rates in bytes per cycle at 450 MHz (1,820, 45,511 and
@@ -510,14 +535,13 @@ conditions are constant at each size.
 Limits
 ------
 
-* A video storm that outlasts the evictable space while the egress runs is
-  not followed. Each arrival is then admitted or dropped according to whether
-  a release came before it, and the specification places a release anywhere
-  from the choice of its packet to two cycles after its last beat, which for a
-  jumbo packet at 10 Gb/s spans about 3,300 cycles and over 800 arrivals. Those
-  histories differ in their DROP counters, so they cannot be merged, and the
-  model opened more than 64 branches. ``storm_egress`` ends each storm 64
-  cells short of the evictable space.
+* A release that falls inside the decision window of an arrival of a storm
+  past the evictable space is not followed, because the arrivals that may
+  have taken its space leave histories that only the egress tells apart.
+  ``storm_exhaust`` holds each arrival until no release or pop can fall inside
+  its window, so releases and arrivals alternate there but never meet within
+  a window, and ``storm_egress`` still ends each storm 64 cells short of the
+  evictable space.
 * The scheduler checks are bounded, not exact. The choice of the next queue is
   not predicted, only the rules above and the measured shares.
 * High-water marks, and occupancies read in traffic, are checked against

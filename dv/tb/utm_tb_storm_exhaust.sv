@@ -34,6 +34,7 @@ package utm_storm_exhaust_pkg;
     int evicting;
     int dropped;
     int refilled;
+    int evicting_late;
     int blocked_cycles;
 
     function int mixed_length();
@@ -66,6 +67,7 @@ package utm_storm_exhaust_pkg;
         end else begin
           admitted++;
           if (p.victim_count > 0) evicting++;
+          if (p.victim_count > 0 && jumbo != null && p.id > jumbo.id) evicting_late++;
           if (first_drop >= 0) refilled++;
         end
         decided++;
@@ -138,9 +140,9 @@ package utm_storm_exhaust_pkg;
       note($sformatf("storm: %0d decisions with several possible outcomes",
                      env.model.ambiguous - ambiguous_before));
       if (jumbo != null)
-        note($sformatf("jumbo arrival: F %0d, E %0d, need %0d, outcome %s", jumbo.free_seen,
-                       jumbo.evictable_seen, jumbo.cells(),
-                       jumbo.admitted ? "admitted" : "dropped"));
+        note($sformatf("jumbo arrival: F %0d, E %0d, need %0d, outcome %s, then %0d storm arrivals evicting",
+                       jumbo.free_seen, jumbo.evictable_seen, jumbo.cells(),
+                       jumbo.admitted ? "admitted" : "dropped", evicting_late));
       if (decided != storm.size()) fail($sformatf("only %0d of %0d storm arrivals decided", decided, storm.size()));
       if (evicting == 0) fail("no storm arrival evicted");
       if (first_drop < 0) fail("the storm never outlasted the evictable space");
@@ -156,6 +158,7 @@ package utm_storm_exhaust_pkg;
       else if (jumbo.evictable_seen <= 0 || jumbo.free_seen + jumbo.evictable_seen >= jumbo.cells())
         fail($sformatf("the jumbo arrival met F %0d and E %0d, not a shortfall with something evictable",
                        jumbo.free_seen, jumbo.evictable_seen));
+      else if (evicting_late == 0) fail("no storm arrival found a victim after the jumbo arrival was dropped");
     endfunction
 
     static task run(utm_env env);
