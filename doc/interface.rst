@@ -362,17 +362,26 @@ cycle is free within the stated window.
    ===================================================  =======================================================
    Admission decisions                                  In arrival order. A decision sees every earlier
                                                         arrival's charge and every earlier run's victims.
-   Link of an admitted packet                           Some cycle after its last beat is accepted. It is in
-                                                        the queue no later than 24 cycles after that beat
-                                                        when no link waits on a run and the egress idles.
-                                                        When its decision waits for a COMMIT, the limit
-                                                        under the same conditions is ``NumQueues + 18``
-                                                        cycles (82 at full size), and each further COMMIT
-                                                        that holds the decision adds ``NumQueues + 9``.
-   Release of a packet that left                        Its cells return between the cycle it is chosen and
-                                                        2 cycles after its last beat is accepted at the
-                                                        egress, and its credit reaches ``O_k`` and ``I_k`` one
-                                                        cycle later, or when a run ends (see Pushout). A
+   Link of an admitted packet                           Some cycle after its last beat is accepted. When no
+                                                        pushout run is under way from its first beat to its
+                                                        link and the egress idles, it is in the queue no
+                                                        later than ``24 + 5 e`` cycles after that beat. Here
+                                                        ``e`` counts the packets among the 16 that reached
+                                                        admission just before it that carried fewer than
+                                                        four beats or were discarded for a length error.
+                                                        When its decision waits for a COMMIT, the limit under
+                                                        the same conditions is ``NumQueues + 18 + 5 e``
+                                                        cycles (82 at full size with ``e = 0``), and each
+                                                        further COMMIT that holds the decision adds
+                                                        ``NumQueues + 9``.
+   Release of a packet that left                        Its cells return no earlier than the cycle after it
+                                                        is chosen, nor earlier than 2 cycles after the
+                                                        acceptance of the beat that left 8 beats before its
+                                                        last beat, and no later than 2 cycles after its last
+                                                        beat is accepted at the egress. The 8 beats are
+                                                        counted across packets, since the last reset. Its
+                                                        credit reaches ``O_k`` and ``I_k`` one cycle after the
+                                                        cells return, or when a run ends (see Pushout). A
                                                         packet is chosen no earlier than the cycle in which
                                                         the unsent beats of the packets before it fall to
                                                         ``LOOKAHEAD``.
@@ -387,6 +396,27 @@ cycle is free within the stated window.
    Request after an answer                              May be taken in the cycle after the answer.
    XOFF and XON                                         One cycle after the occupancy change.
    ===================================================  =======================================================
+
+A packet that reaches admission with fewer than four beats (an early TLAST)
+holds admission for three cycles, or five when it is discarded and its credit
+is applied, while it takes as little as one beat at the ingress. A train of
+such packets therefore builds a queue of requests, which the beat FIFO limits
+to 16 packets, and ``e`` in the Link row counts each of them at five cycles.
+For example, a 64-byte packet behind 15 one-beat packets that are admitted and
+discarded links within ``24 + 75 = 99`` cycles of its last beat. A 64-byte
+packet with a wrong last-beat TKEEP counts too, because its four beats do not
+cover its five cycles.
+
+Dequeue reads a packet at most 8 beats ahead of the port (the output FIFO and
+the reads in flight through the data buffer), and it releases the packet in
+the cycle after its last read at the earliest. This gives the lower edge of
+the Release row.
+For example, a 9,216-byte packet leaves in 576 beats, so its cells return
+between 2 cycles after beat 568 is accepted and 2 cycles after beat 576, a
+window of about 46 cycles at 10 Gb/s. A one-beat packet right behind it
+returns its cell no earlier than 2 cycles after beat 569 of the long packet
+is accepted. A stalled egress (TREADY low) holds the reads back with the
+beats, so the window keeps its 8 beats whatever TREADY does.
 
 Requests that meet
 ------------------
