@@ -513,7 +513,19 @@ In that run ``storm_egress`` had 144 to 194 victims in each storm, 29 or 36
 refused pops and two or six pops that met the eviction of their packet, and
 the model had at most 35 branches open under the simulator and 60 under
 Verilator, against its limit of 64. No top-level test is listed as a known
-failure. An earlier state of the design failed ``video_storm_share``, where
+failure.
+
+After the Release row was narrowed to the eight beats before a packet's last,
+``make test TESTS="top_storm_exhaust top_storm_egress"`` was run on both
+simulators, and these two tests only. ``storm_egress`` then had at most 13
+branches open under the simulator and 10 under Verilator. ``storm_exhaust``
+sent 2,160 storm arrivals under the simulator and 2,162 under Verilator in
+10,890 cycles, with the hold closed for about 1,700 of them. 701 were
+admitted, 19 of them with one victim each, and from arrival 684 on every
+arrival was dropped except 17 that were admitted on space that releases had
+returned. The 9,216-byte arrival met F = 13 and E = 35 and was dropped, and
+two storm arrivals found victims after it. Every decision of that storm had
+one outcome. An earlier state of the design failed ``video_storm_share``, where
 classes 1 and 2 sent two packets in the storm although their pops fit the pop
 slack, and the test now guards that case.
 

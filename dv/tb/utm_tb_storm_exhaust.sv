@@ -140,9 +140,8 @@ package utm_storm_exhaust_pkg;
       note($sformatf("storm: %0d decisions with several possible outcomes",
                      env.model.ambiguous - ambiguous_before));
       if (jumbo != null)
-        note($sformatf("jumbo arrival: F %0d, E %0d, need %0d, outcome %s, then %0d storm arrivals evicting",
-                       jumbo.free_seen, jumbo.evictable_seen, jumbo.cells(),
-                       jumbo.admitted ? "admitted" : "dropped", evicting_late));
+        note($sformatf("jumbo arrival: F %0d, E %0d, need %0d, admitted %0d, then %0d storm arrivals evicting",
+                       jumbo.free_seen, jumbo.evictable_seen, jumbo.cells(), jumbo.admitted, evicting_late));
       if (decided != storm.size()) fail($sformatf("only %0d of %0d storm arrivals decided", decided, storm.size()));
       if (evicting == 0) fail("no storm arrival evicted");
       if (first_drop < 0) fail("the storm never outlasted the evictable space");
