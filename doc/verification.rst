@@ -63,8 +63,9 @@ the last beat, a release comes between two cycles after the beat that left
 eight beats before the packet's last (counted across packets) and two cycles
 after the last beat, and a decision starts after the first beat, before the
 17th later beat. Until that earlier beat is accepted, the release lies past
-every decision the model can take, so its window opens at that beat. An arrival held by a COMMIT is decided within four cycles of the read
-that finds PENDING low, plus three cycles for each arrival held ahead of it, up
+every decision the model can take, so its window opens at that beat. An
+arrival held by a COMMIT is decided within four cycles of the read that finds
+PENDING low, plus three cycles for each arrival held ahead of it, up
 to the four that the beat FIFO can hold. For each decision the model enumerates which of these uncertain events
 came before it, together with the pops that may land inside a pushout run
 under the pop slack rule, and gets the outcome of each scenario. When all
@@ -94,7 +95,7 @@ the latest arrival that took it, so the windows of later reads cover both
 histories. Each test reports how many branches were merged.
 
 Decisions wait until the egress shows which packets may have been chosen before
-them, because a chosen packet may be released at once. With the egress quiet
+them, because a short packet may be released in the cycle after its choice. With the egress quiet
 (``pause_rx`` high or nothing to send) every decision is exact. Releases cross
 decisions in the random-traffic tests, the no-drop tests and storm_egress.
 
@@ -103,7 +104,7 @@ Each arrival is then admitted only on space that a release has returned, and
 a release that falls inside the decision windows of several arrivals leaves
 one history for each arrival that may have taken its space. These histories
 differ in which packets were admitted, which only the egress shows, often
-thousands of cycles later, so they never merge and soon pass the limit of 64.
+thousands of cycles later, so they never merge and pass the limit of 64.
 ``storm_exhaust`` therefore starts each storm arrival only while no release
 and no pop can fall inside its decision window. The previous packet must be
 released, and the packet on the wire must have at least 22 beats to go before
