@@ -9,6 +9,7 @@ import os
 import queue
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -46,6 +47,9 @@ class Test:
         options = dict(word.split("=", 1) for word in words if "=" in word and word[0] != "+")
         self.random_module = options.pop("random", None)
         self.limit = float(options.pop("limit", RUN_LIMIT))
+        self.optimize = options.pop("optimize", "1")
+        if self.optimize not in ("0", "1"):
+            raise ValueError(f"optimize={self.optimize}, expected 0 or 1")
         stray = [word for word in words if word[0] != "+" and "=" not in word] + list(options)
         if stray:
             raise ValueError(f"cannot read {' '.join(stray)}")
@@ -186,7 +190,7 @@ def run_poppy(test, folder, elaborate):
     return verdict(code, text, test.limit, folder / "run.log"), cpu + seconds
 
 
-def build_verilator(sources, top, folder, jobs, coverage):
+def build_verilator(sources, top, folder, jobs, coverage, optimize):
     options = []
     if coverage:
         # Line and branch points of the testbench are left out; its cover points stay
@@ -197,10 +201,13 @@ def build_verilator(sources, top, folder, jobs, coverage):
             if not path.is_relative_to(ROOT / "rtl")))
         options = ["--coverage-line", "--coverage-user", control]
     # The C++ is compiled at -O1, which took two thirds of the processor time of
-    # the default -Os for the top-level model and ran its tests as fast
+    # the default -Os for the top-level model and ran its tests as fast. Models
+    # whose tests run for seconds are built at -O0 in less than half the time.
+    # Every model compiles the same runtime library, so ccache keeps it for the next.
+    makeflags = f"OPT_FAST=-O{optimize}" + (" OBJCACHE=ccache" if shutil.which("ccache") else "")
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique",
                "--x-initial", "unique", *options, "--top-module", top, "-F", sources, "-Mdir", "obj",
-               "-o", "sim", "--build-jobs", str(jobs), "-MAKEFLAGS", "OPT_FAST=-O1"]
+               "-o", "sim", "--build-jobs", str(jobs), "-MAKEFLAGS", makeflags]
     code, cpu, text = run(command, folder, "build.log", BUILD_LIMIT)
     return verdict(code, text, BUILD_LIMIT, folder / "build.log", "build"), cpu
 
@@ -498,6 +505,7 @@ def main():
     args = parser.parse_args()
     simulators = ["verilator"] if args.coverage else args.simulators.split(",")
     build = (ROOT / args.build).resolve()
+    os.environ.setdefault("CCACHE_DIR", str(build / "ccache"))
 
     def refuse(text):
         print(text)
@@ -557,6 +565,9 @@ def main():
     models = {}
     for test in tests.values():
         models.setdefault((test.filelist, test.top), []).append(test)
+    mixed = [users[0].name for users in models.values() if len({test.optimize for test in users}) > 1]
+    if mixed:
+        return refuse(f"tests: the tests that share a model with {' '.join(mixed)} differ in optimize=")
     outcomes = []
 
     def finished(simulator, test):
@@ -588,7 +599,8 @@ def main():
             folder = build / "verilator-models" / f"{label}__{top}"
             # The top-level model is the longest step, so it takes half the cores
             jobs.append(((0, -len(users)), build_verilator,
-                         (users[0].sources, top, folder, max(1, args.jobs // 2), collect),
+                         (users[0].sources, top, folder, max(1, args.jobs // 2), collect,
+                          users[0].optimize),
                          built(users, folder)))
     if "poppy" in simulators:
         jobs += [((1, order[test.name], 1), run_poppy, (test, build / test.name / "poppy", bool(args.rtl)),
