@@ -9,6 +9,7 @@ utm_tb_env.sv
 utm_tb_storm_egress.sv
 utm_tb_tests.sv
 utm_tb_spec_tests.sv
+utm_tb_link_tests.sv
 utm_tb_walk_cover.sv
 utm_tb_storm_monitor.sv
 tb_top.sv

@@ -1,0 +1,470 @@
+// Top-level tests of the link limit behind length errors and of the decision window across refused pops
+package utm_link_test_pkg;
+  import utm_pkg::*;
+  import utm_tb_pkg::*;
+  import utm_env_pkg::*;
+
+  localparam int LinkVideoClass = 5;
+  localparam int LinkVideoQueue = 40;
+
+  class utm_link_tests;
+    int late_links;
+    int early_links;
+    int unplaced_reads;
+    int checked_links;
+    int worst_limit;
+
+    // Link row of the Timing relations: cycles from the last beat of train[index]
+    // by which it is in its queue, with no link waiting on a run and the egress idle
+    function int link_limit(const ref utm_packet train[$], input int index);
+      return LinkIdle;
+    endfunction
+
+    // Helpers
+    task settle(utm_env env, int quiet = 200);
+      env.wait_sent();
+      env.cycles(quiet);
+      env.model.flush(cycle);
+    endtask
+
+    task wait_finished(utm_env env, utm_packet p, int limit = 100_000);
+      for (int i = 0; i < limit && error_count < error_limit; i++) begin
+        if (p.finished) return;
+        env.cycles(1);
+      end
+      fail($sformatf("%s has not arrived after %0d cycles", p.describe(), limit));
+    endtask
+
+    // Any queue but video's, whose arrivals hold lower links for a cycle even without a run
+    function int plain_queue(utm_env env);
+      int q;
+      do q = env.rng.range(0, NumQueues - 1); while (env.shadow.queue_class[q] == LinkVideoClass);
+      return q;
+    endfunction
+
+    // ENQ_LO read with its access phase in a chosen cycle. The host drives the
+    // setup phase right after an edge, so the wait ends two cycles ahead.
+    task read_enqueue_at(utm_env env, int q, longint access, output longint value, output longint phase,
+                         output longint t_end);
+      int data;
+      bit error;
+      env.counter_lock.get();
+      env.apb.lock.get();
+      while (cycle < access - 2) @(posedge env.ctrl.clk);
+      env.apb.access(0, RegCounterBase + RegCounterStride * q, 0, 4'h0, data, error, 0);
+      env.apb.lock.put();
+      env.counter_lock.put();
+      if (error) fail($sformatf("ENQ_LO of queue %0d ends with PSLVERR", q));
+      value = longint'(unsigned'(data));
+      phase = env.apb.access_phase;
+      t_end = env.apb.access_end;
+    endtask
+
+    // One read of the queue of train[index] at the cycle after its limit. Every
+    // good packet of that queue whose limit has passed must be counted, and none
+    // whose last beat came after the read.
+    task check_link(utm_env env, const ref utm_packet train[$], input int index, longint base);
+      utm_packet p = train[index];
+      int limit = link_limit(train, index);
+      longint due = p.t_last + limit + 1;
+      longint value;
+      longint phase;
+      longint t_end;
+      longint low = base;
+      longint high = base;
+      if (limit > worst_limit) worst_limit = limit;
+      read_enqueue_at(env, p.queue, due, value, phase, t_end);
+      if (phase != due) begin
+        unplaced_reads++;
+        if (unplaced_reads <= 3)
+          fail($sformatf("the read for %s has its access phase in cycle %0d, not %0d", p.describe(), phase, due));
+      end
+      foreach (train[j]) begin
+        if (train[j].error != LenOk || train[j].queue != p.queue || !train[j].finished) continue;
+        if (train[j].t_last + link_limit(train, j) < phase) low++;
+        if (train[j].t_last < t_end) high++;
+      end
+      checked_links++;
+      if (value < low) begin
+        late_links++;
+        if (late_links <= 3)
+          fail($sformatf("%s is not linked %0d cycles after its last beat: ENQ of queue %0d reads %0d, not %0d",
+                         p.describe(), limit, p.queue, value, low));
+      end else if (value > high) begin
+        early_links++;
+        if (early_links <= 3)
+          fail($sformatf("ENQ of queue %0d reads %0d in cycle %0d, over the %0d packets that had arrived",
+                         p.queue, value, phase, high));
+      end
+    endtask
+
+    function void report_links(string what);
+      note($sformatf("%s: %0d links checked against a limit of up to %0d cycles, %0d late, %0d reads off their cycle",
+                     what, checked_links, worst_limit, late_links, unplaced_reads));
+      if (late_links > 3) fail($sformatf("%s: %0d links in all came after their limit", what, late_links));
+      if (early_links > 3) fail($sformatf("%s: %0d reads in all counted a packet before its last beat", what,
+                                          early_links));
+      if (unplaced_reads > 3) fail($sformatf("%s: %0d reads in all missed their cycle", what, unplaced_reads));
+      if (checked_links == 0) fail($sformatf("%s: no link was checked", what));
+    endfunction
+
+    function void check_train_outcomes(utm_env env, const ref utm_packet train[$]);
+      utm_state st = env.model.branches[0];
+      foreach (train[i]) begin
+        if (!train[i].decided) fail($sformatf("the model never decided %s", train[i].describe()));
+        else if (train[i].error == LenOk && st.status[train[i].id] != StAdmitted)
+          fail($sformatf("the model does not admit %s, so its link check was void", train[i].describe()));
+        else if (train[i].error != LenOk && st.status[train[i].id] == StAdmitted)
+          fail($sformatf("the model links %s", train[i].describe()));
+      end
+    endfunction
+
+    // Fifteen one-beat packets with TLAST on their first beat, then a 64-byte
+    // packet, with the egress paused and no COMMIT. A second read at another
+    // offset in each trial brackets the link cycle for the report.
+    task link_error_burst(utm_env env);
+      localparam int Trials = 48;
+      localparam int Errors = 15;
+      int latest_missing = 0;
+      int earliest_counted = 1_000_000;
+      env.watchdog = 400_000;
+      env.reset();
+      env.pause.value = 8'hFF;
+      env.cycles(8);
+      for (int i = 0; i < Trials && error_count < error_limit; i++) begin
+        utm_packet train[$];
+        utm_packet good;
+        int q = plain_queue(env);
+        int offset = 2 + 2 * i;
+        int limit;
+        longint base;
+        longint value;
+        longint phase;
+        longint t_end;
+        env.model.flush(cycle);
+        base = env.model.branches[0].enqueued[q];
+        for (int j = 0; j < Errors; j++) begin
+          int declared = (i % 2 == 0) ? MinLenBytes : env.rng.range(MinLenBytes, 1518);
+          utm_packet e = env.packet((i % 3 == 0) ? q : plain_queue(env), declared, LenLastEarly);
+          e.beats = 1;
+          train.push_back(e);
+        end
+        good = env.packet(q, MinLenBytes);
+        train.push_back(good);
+        wait_finished(env, good);
+        limit = link_limit(train, Errors);
+
+        // Bracketing read before or after the check, never on top of it
+        if (offset < limit - 2) begin
+          read_enqueue_at(env, q, good.t_last + offset, value, phase, t_end);
+          if (value == base + 1 && phase - good.t_last < earliest_counted) earliest_counted = phase - good.t_last;
+          if (value == base && phase - good.t_last > latest_missing) latest_missing = phase - good.t_last;
+        end
+        check_link(env, train, Errors, base);
+        if (offset > limit + 4) begin
+          read_enqueue_at(env, q, good.t_last + offset, value, phase, t_end);
+          if (value == base + 1 && phase - good.t_last < earliest_counted) earliest_counted = phase - good.t_last;
+          if (value == base && phase - good.t_last > latest_missing) latest_missing = phase - good.t_last;
+        end
+        settle(env, 80);
+        check_train_outcomes(env, train);
+        if (i % 8 == 7) env.check_registers(0);
+      end
+      note($sformatf("link after the burst: a read %0d cycles after the last beat missed it, one %0d cycles after counted it",
+                     latest_missing, earliest_counted));
+      report_links("error burst");
+      env.pause.value = 8'h00;
+      env.wait_drained();
+      env.check_registers();
+    endtask
+
+    // A short packet with a length error, of a kind chosen at random
+    function utm_packet error_packet(utm_env env);
+      int q = plain_queue(env);
+      utm_packet p;
+      case (env.rng.range(0, 4))
+        0: begin
+          p = env.packet(q, env.rng.range(MinLenBytes, 1518), LenLastEarly);
+          p.beats = env.rng.range(1, 3);
+        end
+        1: p = env.packet(q, env.rng.range(1, MinLenBytes - 1), LenShort);
+        2: begin
+          p = env.packet(q, env.rng.range(MaxLenBytes + 1, 16383), LenLong);
+          p.beats = env.rng.range(1, 3);
+        end
+        3: p = env.packet(q, env.rng.range(MinLenBytes, 80), LenBadKeep);
+        default: p = env.packet(q, MinLenBytes, LenLastLate);
+      endcase
+      return p;
+    endfunction
+
+    function int good_length(utm_env env);
+      int pick = env.rng.range(0, 19);
+      if (pick < 8) return MinLenBytes;
+      if (pick < 14) return env.rng.range(MinLenBytes + 1, 256);
+      if (pick < 19) return env.rng.range(257, 1518);
+      return env.rng.range(1519, MaxLenBytes);
+    endfunction
+
+    // Random trains of short length errors among good packets of random sizes
+    // and queues, with the egress paused and every link read at its limit
+    task link_error_train(utm_env env);
+      localparam int Segments = 8;
+      localparam int PerSegment = 60;
+      localparam int CellBudget = 400;
+      env.watchdog = 1_500_000;
+      env.reset();
+      for (int s = 0; s < Segments && error_count < error_limit; s++) begin
+        utm_packet train[$];
+        longint base[NumQueues];
+        int cells = 0;
+        int run = (s % 3 == 0) ? 15 : 0;
+        env.pause.value = 8'hFF;
+        env.ingress.gap_percent = (s % 4 == 3) ? 20 : 0;
+        env.cycles(8);
+        env.model.flush(cycle);
+        foreach (base[q]) base[q] = env.model.branches[0].enqueued[q];
+
+        // Some segments open with a burst of one-beat errors
+        for (int i = 0; i < PerSegment; i++) begin
+          if (run > 0 || env.rng.chance(55)) begin
+            utm_packet e = error_packet(env);
+            if (run > 0) begin
+              e.beats = 1;
+              run--;
+            end
+            train.push_back(e);
+          end else begin
+            int length = good_length(env);
+            if (cells + cells_of_length(length) > CellBudget) length = MinLenBytes;
+            cells += cells_of_length(length);
+            train.push_back(env.packet(plain_queue(env), length));
+          end
+        end
+        foreach (train[i]) begin
+          if (train[i].error != LenOk) continue;
+          wait_finished(env, train[i]);
+          check_link(env, train, i, base[train[i].queue]);
+          if (error_count >= error_limit) break;
+        end
+        settle(env, 100);
+        check_train_outcomes(env, train);
+        env.check_registers(0);
+        env.pause.value = 8'h00;
+        env.wait_drained();
+        env.check_registers();
+      end
+      env.ingress.gap_percent = 0;
+      report_links("error trains");
+    endtask
+
+    // Scheduling decision row of the Timing relations
+    localparam int DecisionLimit = 8;
+    localparam int PresentLimit = 8;
+    localparam int RefusalCost = 5;
+
+    // Class 1 holds a narrow queue and a wide one that no pop slack fits,
+    // inside its reserve, and class 0 is the only victim class. Class 1 and
+    // video take turns, so that class 1 is chosen often during the storm.
+    localparam int Narrow = 8;
+    localparam int Wide = 9;
+    localparam int Shared = 100;
+    localparam int Victims = 60;
+    localparam int Storm = 56;
+
+    int decisions_checked;
+    int decisions_with_slack;
+    int decisions_skipped;
+    int late_decisions;
+    int worst_without_slack;
+    int worst_with_slack;
+
+    function longint unpaused_from(utm_env env, int k, longint t);
+      while (t < cycle && env.model.pause_rx_history[k][t%HistoryDepth]) t++;
+      return t;
+    endfunction
+
+    // A slack may be open from the cycle before a video decision can start
+    // until its run can have ended
+    function bit slack_may_be_open(const ref utm_packet video[$], input longint t0, longint t1);
+      foreach (video[i]) begin
+        longint open = video[i].t_first - 1;
+        longint close = video[i].decide_high + DecideSlack + 2 * video[i].victim_count;
+        if (open <= t1 && close >= t0) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Queues below video that a pop could be refused for between t0 and t1:
+    // unpaused for a cycle and holding a packet that had not left by t0
+    function int refusable_queues(utm_env env, const ref utm_packet lower[$], input longint t0, longint t1);
+      bit seen[int];
+      foreach (lower[i]) begin
+        int k = env.model.ingress_config().queue_class[lower[i].queue];
+        if (seen.exists(lower[i].queue) || env.model.ingress_config().klass[k].lossless) continue;
+        if (lower[i].seen && lower[i].t_present < t0) continue;
+        if (env.model.paused_throughout(k, t0, t1)) continue;
+        seen[lower[i].queue] = 1;
+      end
+      return seen.size();
+    endfunction
+
+    // Every packet from the request to its first beat. A refused pop keeps its
+    // queue out until a pop is accepted, and video is never refused, so while a
+    // video packet is linked each lower queue is refused at most once per decision.
+    function void check_decisions(utm_env env, const ref utm_packet lower[$], const ref utm_packet video[$],
+                                  input longint from, longint last_cycle, int lookahead);
+      utm_packet out[$];
+      foreach (lower[i]) if (lower[i].seen && lower[i].t_present >= from && lower[i].t_present < last_cycle)
+        out.push_back(lower[i]);
+      foreach (video[i]) if (video[i].seen && video[i].t_present >= from && video[i].t_present < last_cycle)
+        out.push_back(video[i]);
+      out.sort() with (item.t_present);
+      foreach (out[i]) begin
+        longint request;
+        longint limit;
+        bit video_linked = 0;
+        bit slack;
+        int refusals = 0;
+        int wait_cycles;
+        if (i == 0) request = unpaused_from(env, LinkVideoClass, from);
+        else begin
+          int beats = beats_of_length(out[i-1].length);
+          request = (beats <= lookahead) ? out[i-1].t_present : out[i-1].t_present + beats - lookahead - 1;
+          if (out[i].t_present == out[i-1].t_out_last + 1) begin
+            decisions_skipped++;
+            continue;
+          end
+        end
+        for (int j = i; j < out.size(); j++)
+          if (out[j].out_class == LinkVideoClass && out[j].t_last + LinkMax < request) video_linked = 1;
+        if (!video_linked || !env.model.unpaused_throughout(LinkVideoClass, request, out[i].t_present)) begin
+          decisions_skipped++;
+          continue;
+        end
+        slack = slack_may_be_open(video, request, out[i].t_present);
+        if (slack) refusals = refusable_queues(env, lower, request, out[i].t_present);
+        limit = request + DecisionLimit + PresentLimit + RefusalCost * refusals;
+        wait_cycles = int'(out[i].t_present - request);
+        decisions_checked++;
+        if (slack) begin
+          decisions_with_slack++;
+          if (wait_cycles > worst_with_slack) worst_with_slack = wait_cycles;
+        end else if (wait_cycles > worst_without_slack) worst_without_slack = wait_cycles;
+        if (out[i].t_present > limit) begin
+          late_decisions++;
+          if (late_decisions <= 3)
+            fail($sformatf("%s is presented %0d cycles after the request in cycle %0d, over %0d with %0d refusable queues",
+                           out[i].describe(), wait_cycles, request, limit - request, refusals));
+        end
+      end
+    endfunction
+
+    task storm_round(utm_env env, int round, int lookahead);
+      utm_config cfg;
+      utm_packet lower[$];
+      utm_packet video[$];
+      utm_packet storm[$];
+      longint from;
+      longint last_cycle;
+      int unsigned refused_before = refused_pops;
+      env.reset();
+      cfg = env.shadow.copy();
+      cfg.lookahead = lookahead;
+      cfg.klass[0].reserve = 0;
+      cfg.klass[0].alpha = AlphaMax;
+      cfg.klass[1].reserve = 200;
+      for (int q = 10; q < 16; q++) cfg.queue_class[q] = 2;
+      cfg.queue_quantum[Narrow] = MinLenBytes;
+      cfg.queue_quantum[Wide] = 16384;
+      cfg.klass[1].quantum = MinLenBytes;
+      cfg.klass[LinkVideoClass].quantum = MinLenBytes;
+      cfg.klass[4].reserve = 0;
+      cfg.klass[4].reserve = NumCells - Shared - cfg.reserved_total();
+      env.configure(cfg);
+      env.mac.set_rate(0);
+      env.mac.ready_percent = 100;
+      env.pause.value = 8'hFF;
+      env.cycles(4);
+
+      // Backlog, victims, then video up to the last shared cell
+      for (int i = 0; i < 40; i++) lower.push_back(env.packet(Narrow, MinLenBytes));
+      for (int i = 0; i < 2; i++) lower.push_back(env.packet(Wide, MaxLenBytes));
+      for (int i = 0; i < Victims; i++) lower.push_back(env.packet(i % 8, MinLenBytes));
+      settle(env, 100);
+      while (free_after_waiting(env) > 0 && error_count < error_limit) begin
+        video.push_back(env.packet(LinkVideoQueue + env.rng.range(0, 7), MinLenBytes));
+        if (free_after_waiting(env) <= 0) settle(env, 50);
+      end
+      env.check_registers(0);
+
+      // Storm, with video and class 1 let out once the runs have begun
+      for (int i = 0; i < Storm; i++) begin
+        utm_packet p = env.packet(LinkVideoQueue + i % 8, MinLenBytes);
+        storm.push_back(p);
+        video.push_back(p);
+      end
+      while (!storm[2].started && error_count < error_limit) env.cycles(1);
+      from = cycle;
+      env.pause.value = 8'hDD;
+      while (!storm[Storm-1].finished && error_count < error_limit) env.cycles(1);
+      env.wait_drained(300);
+      last_cycle = cycle;
+      env.pause.value = 8'hFF;
+
+      foreach (storm[i]) if (!storm[i].decided) fail($sformatf("%s was never decided", storm[i].describe()));
+      check_decisions(env, lower, video, from, last_cycle, lookahead);
+      note($sformatf("round %0d, LOOKAHEAD %0d: %0d pops refused at the queue manager", round, lookahead,
+                     refused_pops - refused_before));
+      if (refused_pops == refused_before) fail($sformatf("round %0d refused no pop", round));
+      env.pause.value = 8'h00;
+      env.wait_drained();
+      env.check_registers();
+    endtask
+
+    function int free_after_waiting(utm_env env);
+      utm_state st = env.model.branches[0];
+      int f = NumCells;
+      for (int k = 0; k < NumClasses; k++) begin
+        int floor = env.shadow.klass[k].reserve +
+            (env.shadow.klass[k].lossless ? env.shadow.klass[k].headroom : 0);
+        f -= (st.occupancy[k] > floor) ? st.occupancy[k] : floor;
+      end
+      foreach (env.ingress.waiting[i]) f -= env.ingress.waiting[i].cells();
+      return f;
+    endfunction
+
+    // Video storms that refuse pops of class 1 while it is scheduled beside video
+    task refused_pop_decision(utm_env env);
+      int lookaheads[3] = '{0, 4, 0};
+      env.watchdog = 600_000;
+      foreach (lookaheads[r]) begin
+        if (error_count >= error_limit) break;
+        storm_round(env, r, lookaheads[r]);
+      end
+      note($sformatf({"%0d first beats checked, %0d of them while a slack may have been open, %0d skipped; ",
+                      "worst %0d cycles from the request without a slack and %0d with one"},
+                     decisions_checked, decisions_with_slack, decisions_skipped, worst_without_slack,
+                     worst_with_slack));
+      if (late_decisions > 3) fail($sformatf("%0d first beats in all came after their limit", late_decisions));
+      if (decisions_with_slack == 0) fail("no decision was checked while a slack may have been open");
+    endtask
+  endclass
+
+  string link_names[$] = '{"link_error_burst", "link_error_train", "refused_pop_decision"};
+
+  function automatic bit link_test_known(string name);
+    foreach (link_names[i]) if (link_names[i] == name) return 1;
+    return 0;
+  endfunction
+
+  task automatic run_link_test(utm_env env, string name);
+    utm_link_tests tests = new();
+    case (name)
+      "link_error_burst": tests.link_error_burst(env);
+      "link_error_train": tests.link_error_train(env);
+      "refused_pop_decision": tests.refused_pop_decision(env);
+      default: fail($sformatf("no test named %s", name));
+    endcase
+  endtask
+endpackage
