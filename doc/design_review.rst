@@ -91,7 +91,7 @@ run is named by its make target.
          unmark each other, so their class stays eligible              pop is accepted, or until no class is eligible
          and first in turn, no pop is accepted and the                 without the marked queues.
          port idles.
-   R2    The 8-cycle decision window of the timing           minor     The window gains 5 cycles for every refused pop in     no test yet (the storm test of the top level)
+   R2    The 8-cycle decision window of the timing           minor     The window gains 5 cycles for every refused pop in     top_refused_pop_decision
          relations does not hold across a refused pop.                 between, and a class whose pops keep being refused
                                                                        has no bound while the refusals last.
    R3    A strict class below the pushout class is           minor     The strict sentence of the progress bound gains one    sched_unit (refuse, a strict class among refusals)

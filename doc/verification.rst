@@ -346,6 +346,11 @@ under their own names.
    lookahead_window             LOOKAHEAD 0 and 31, a linked class 6 packet unpaused from   class 6 next when unpaused
                                 four cycles before the request for the next class 0 packet  before the request, class 0
                                 to twelve after it                                          after the decision window
+   refused_pop_decision         Three 56-arrival video storms, each evicting one class 0    first beat of every packet
+                                packet, while class 1 takes turns with video and holds a    within 16 cycles of its
+                                narrow queue and a wide one that no slack fits, LOOKAHEAD   request, plus 5 for each
+                                0, 4 and 0                                                  refusable queue while a slack
+                                                                                            may be open, pops refused
    pause_tx_timing              Audio one cell above and below XOFF 10 and XON 9,           every edge one cycle after the
                                 CLASS_OCCUPANCY read from six cycles before each pause_tx   first cycle of the new
                                 edge to two after it and PAUSE from four before to two      occupancy
@@ -445,7 +450,7 @@ runs build the same testbench at the formal size.
    W1       map_walk_offsets, admit_unit (walk steps around a pop). The proofs
             ``fit_unfit`` and ``fit_counts`` would cover it but do not finish.
    R1       sched_unit, sched_unit_small (``refuse_all``, ``refuse_round``)
-   R2       not covered: no test checks the decision window across a refused pop
+   R2       refused_pop_decision, against a count of refusals bounded from the ports (see Limits)
    R3       sched_unit (``refuse``, with a strict class among the refusals)
    R4       sched_unit (``refuse_round``)
    R5       sched_unit (buckets and shapers), utilization_10g (the fix was not taken)
@@ -557,6 +562,23 @@ Limits
   waits past its bound without refusals, which shows that the storm refused
   it, and that after the last slack of the storm it waits no more than one
   round of the narrow queue, because a refused pop keeps its positive deficit.
+* The decision window across refused pops is checked without the number of
+  refusals, which the ports do not show. ``refused_pop_decision`` bounds it
+  from the Scheduling rules instead. A pop can be refused only while a slack
+  may be open, which we take from one cycle before the first beat of a video
+  arrival to 16 cycles after its decision window plus two cycles for each
+  victim. A refused queue sits out until a pop is accepted, and a video queue
+  is never refused, so while a video packet linked before the request is
+  waiting, each queue below video is refused at most once before the
+  decision. The test therefore allows 5 cycles for every queue of an unpaused
+  class below video that still holds a packet, and none outside the slack
+  windows. The decision itself is not seen either, so the test checks the
+  sum of the two limits of the row, 16 cycles from the request to the first
+  beat, with the request taken at the latest cycle that the egress allows. A
+  packet presented right behind the last beat of the one before it, or with
+  no video packet certainly linked at its request, is skipped and counted.
+  The test reads the queue manager's refusals from the queue monitor only to
+  fail when a storm refused none.
 * In ``commit_held_link`` the ports do not show which decisions a COMMIT
   held. Every packet is read at the limit of a held decision, and the streams
   with a second COMMIT at the limit of two, which the model's windows show
