@@ -321,6 +321,16 @@ under their own names.
                                 read 25 cycles after the last beat, pause_rx lowered over   beat within 16 cycles of
                                 a linked packet, an idle block, a backlogged egress at      eligibility or request
                                 LOOKAHEAD 0, 4 and 16
+   link_error_burst             Fifteen one-beat packets with TLAST on their first beat     link of every 64-byte packet
+                                and a length error, then a 64-byte packet, with the egress  within the link limit, its
+                                paused and no COMMIT, 48 times on random queues. ENQ is     cycle bracketed by the
+                                read one cycle past the link limit and once more at         second read
+                                another offset
+   link_error_train             Eight trains of 60 packets with the egress paused, about    every link within its limit,
+                                half of them short length errors of every kind, the rest    none counted before its last
+                                good packets of random sizes and queues. Some trains open   beat
+                                with fifteen one-beat errors, some have valid gaps. ENQ of
+                                every good packet is read one cycle past its link limit
    commit_status                COMMIT of an alpha and a quantum while a jumbo stalls       STATUS bits, class 0 threshold
                                 mid-packet, shadow read-back, a second COMMIT with another  under the second alpha
                                 alpha
@@ -562,6 +572,15 @@ Limits
   waits past its bound without refusals, which shows that the storm refused
   it, and that after the last slack of the storm it waits no more than one
   round of the narrow queue, because a refused pop keeps its positive deficit.
+* The link limit is checked by a read of ENQ whose access phase is the cycle
+  after the limit, so the link must fall in the cycles before it. Each good
+  packet of ``link_error_burst`` and ``link_error_train`` gets its own read at
+  that cycle, and the read must also count every earlier packet of the queue
+  whose limit has passed and none whose last beat came after the read. The
+  trains leave out the video queues. A video arrival holds the links of
+  lower classes from its request to its decision even when no run follows,
+  and we do not know whether the limit's condition "no link waits on a run"
+  excludes that wait (see Open questions on the specification).
 * The decision window across refused pops is checked without the number of
   refusals, which the ports do not show. ``refused_pop_decision`` bounds it
   from the Scheduling rules instead. A pop can be refused only while a slack
@@ -956,3 +975,6 @@ Open questions on the specification
 
 * The latency target says "leaves". The tests measure from the last ingress
   beat to the first egress beat presented.
+* The link limit holds "when no link waits on a run". A video arrival makes
+  lower links wait from its request to its decision also when it needs no
+  run. The link tests keep video out of their traffic until this is settled.
