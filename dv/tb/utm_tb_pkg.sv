@@ -41,6 +41,8 @@ package utm_tb_pkg;
   localparam int LinkIdle = 24;
   localparam int LinkHeld = NumQueues + 18;
   localparam int LinkHeldFurther = NumQueues + 9;
+  localparam int LinkWindow = 16;
+  localparam int LinkPerShort = 5;
   localparam int HeldSpacing = 3;
   localparam int HeldMax = 4;
   localparam int DecideSlack = 16;
@@ -158,6 +160,7 @@ package utm_tb_pkg;
     longint t_first;
     longint t_last;
     longint first_beat;
+    int link_extra;
 
     // Model
     bit decided;
@@ -952,6 +955,7 @@ package utm_tb_pkg;
       p.t_first = t;
       p.first_beat = in_beats - 1;
       p.epoch = epoch;
+      p.link_extra = short_ahead(p);
       pending.push_back(p.id);
       epoch_packets.push_back(p.id);
       queue_packets[p.queue].push_back(p.id);
@@ -965,9 +969,23 @@ package utm_tb_pkg;
         link.id = p.id;
         link.stage = StageLinked;
         link.t_min = t + 1;
-        link.t_max = p.decided ? link_deadline(p) : t + LinkMax;
+        link.t_max = p.decided ? link_deadline(p) : t + LinkMax + p.link_extra;
         events.push_back(link);
       end
+    endfunction
+
+    // Cycles that the Link row adds for packets of fewer than four beats, or
+    // discarded for a length error, among the 16 that reached admission just before
+    function int short_ahead(utm_packet p);
+      int counted = 0;
+      int extra = 0;
+      for (int i = epoch_packets.size() - 1; i >= 0 && counted < LinkWindow; i--) begin
+        utm_packet x = packets[epoch_packets[i]];
+        if (!x.length_valid()) continue;
+        counted++;
+        if (x.beats < 4 || x.error != LenOk) extra += LinkPerShort;
+      end
+      return extra;
     endfunction
 
     // Egress observations
@@ -1049,7 +1067,7 @@ package utm_tb_pkg;
         if (k == out_class || !pause_rx_history[k][(t-1)%HistoryDepth]) continue;
         for (int i = 0; i < st.queue_list[q].size(); i++) begin
           utm_packet x = packets[st.queue_list[q][i]];
-          if (st.status[x.id] == StAdmitted && !x.seen && x.finished && x.t_last + LinkMax < t) begin
+          if (st.status[x.id] == StAdmitted && !x.seen && x.finished && x.t_last + LinkMax + x.link_extra < t) begin
             cov.pause_rx_cg.sample(k);
             break;
           end
@@ -1427,8 +1445,8 @@ package utm_tb_pkg;
       int held = 0;
       for (int v = 1; v < ingress.size(); v++)
         if (ingress_from[v] <= p.decide_high && ingress_until[v] >= p.t_first) held++;
-      if (held == 0) return p.t_last + LinkMax;
-      return p.t_last + LinkMax - LinkIdle + LinkHeld + (held - 1) * LinkHeldFurther;
+      if (held == 0) return p.t_last + LinkMax + p.link_extra;
+      return p.t_last + LinkMax + p.link_extra - LinkIdle + LinkHeld + (held - 1) * LinkHeldFurther;
     endfunction
 
     // Earlier arrivals that may still wait behind the same walk as p
@@ -1443,10 +1461,11 @@ package utm_tb_pkg;
 
     // Window of the decision start of a packet, or 0 while still open
     function bit decision_window(utm_packet p, output longint low, output longint high);
-      longint bound = max2(p.t_first + DecideMax, last_run_end);
+      longint bound = max2(p.t_first + DecideMax + p.link_extra, last_run_end);
       low = p.t_first;
 
-      if (p.finished && p.error == LenOk) bound = min2(bound, max2(p.t_last + LinkMax, last_run_end));
+      if (p.finished && p.error == LenOk)
+        bound = min2(bound, max2(p.t_last + LinkMax + p.link_extra, last_run_end));
 
       // An arrival held by a COMMIT written before its decision waits for the
       // walk, and the held requests are then taken three cycles apart. The
@@ -1878,9 +1897,9 @@ package utm_tb_pkg;
           if (ingress_config().queue_class[q] != h) continue;
           for (int i = 0; i < st.queue_list[q].size(); i++) begin
             utm_packet x = packets[st.queue_list[q][i]];
-            if (x.checked || !x.finished || x.t_last + LinkMax >= w0) continue;
+            if (x.checked || !x.finished || x.t_last + LinkMax + x.link_extra >= w0) continue;
             fail($sformatf("%s of class %0d was chosen while strict class %0d held %s from cycle %0d",
-                           p.describe(), c, h, x.describe(), x.t_last + LinkMax));
+                           p.describe(), c, h, x.describe(), x.t_last + LinkMax + x.link_extra));
             return;
           end
         end
