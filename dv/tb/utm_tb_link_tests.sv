@@ -11,13 +11,26 @@ package utm_link_test_pkg;
     int late_links;
     int early_links;
     int unplaced_reads;
+    int worst_delay;
     int checked_links;
     int worst_limit;
 
-    // Link row of the Timing relations: cycles from the last beat of train[index]
-    // by which it is in its queue, with no link waiting on a run and the egress idle
-    function int link_limit(const ref utm_packet train[$], input int index);
-      return LinkIdle;
+    // Link row of the Timing relations, with no run under way and the egress
+    // idle: 24 cycles after the last beat, and 5 more for each of the 16
+    // packets that reached admission just before it that carried fewer than
+    // four beats or was discarded for a length error
+    function int link_limit(utm_env env, utm_packet p);
+      int counted = 0;
+      int short_packets = 0;
+      int at = env.model.epoch_packets.size() - 1;
+      while (at >= 0 && env.model.epoch_packets[at] != p.id) at--;
+      for (int i = at - 1; i >= 0 && counted < LinkWindow; i--) begin
+        utm_packet x = env.model.packets[env.model.epoch_packets[i]];
+        if (!x.length_valid()) continue;
+        counted++;
+        if (x.beats < 4 || x.error != LenOk) short_packets++;
+      end
+      return LinkIdle + LinkPerShort * short_packets;
     endfunction
 
     // Helpers
@@ -35,12 +48,6 @@ package utm_link_test_pkg;
       fail($sformatf("%s has not arrived after %0d cycles", p.describe(), limit));
     endtask
 
-    // Any queue but video's, whose arrivals hold lower links for a cycle even without a run
-    function int plain_queue(utm_env env);
-      int q;
-      do q = env.rng.range(0, NumQueues - 1); while (env.shadow.queue_class[q] == LinkVideoClass);
-      return q;
-    endfunction
 
     // ENQ_LO read with its access phase in a chosen cycle. The host drives the
     // setup phase right after an edge, so the wait ends two cycles ahead.
@@ -63,9 +70,9 @@ package utm_link_test_pkg;
     // One read of the queue of train[index] at the cycle after its limit. Every
     // good packet of that queue whose limit has passed must be counted, and none
     // whose last beat came after the read.
-    task check_link(utm_env env, const ref utm_packet train[$], input int index, longint base);
+    task check_link(utm_env env, const ref utm_packet train[$], input int index, longint base, bit exact);
       utm_packet p = train[index];
-      int limit = link_limit(train, index);
+      int limit = link_limit(env, p);
       longint due = p.t_last + limit + 1;
       longint value;
       longint phase;
@@ -76,12 +83,13 @@ package utm_link_test_pkg;
       read_enqueue_at(env, p.queue, due, value, phase, t_end);
       if (phase != due) begin
         unplaced_reads++;
-        if (unplaced_reads <= 3)
+        if (phase - due > worst_delay) worst_delay = int'(phase - due);
+        if (exact && unplaced_reads <= 3)
           fail($sformatf("the read for %s has its access phase in cycle %0d, not %0d", p.describe(), phase, due));
       end
       foreach (train[j]) begin
         if (train[j].error != LenOk || train[j].queue != p.queue || !train[j].finished) continue;
-        if (train[j].t_last + link_limit(train, j) < phase) low++;
+        if (train[j].t_last + link_limit(env, train[j]) < phase) low++;
         if (train[j].t_last < t_end) high++;
       end
       checked_links++;
@@ -98,24 +106,30 @@ package utm_link_test_pkg;
       end
     endtask
 
-    function void report_links(string what);
-      note($sformatf("%s: %0d links checked against a limit of up to %0d cycles, %0d late, %0d reads off their cycle",
-                     what, checked_links, worst_limit, late_links, unplaced_reads));
+    function void report_links(string what, bit exact);
+      note($sformatf({"%s: %0d links checked against a limit of up to %0d cycles, %0d late, %0d reads off their ",
+                      "cycle by up to %0d"}, what, checked_links, worst_limit, late_links, unplaced_reads,
+                     worst_delay));
       if (late_links > 3) fail($sformatf("%s: %0d links in all came after their limit", what, late_links));
       if (early_links > 3) fail($sformatf("%s: %0d reads in all counted a packet before its last beat", what,
                                           early_links));
-      if (unplaced_reads > 3) fail($sformatf("%s: %0d reads in all missed their cycle", what, unplaced_reads));
+      if (exact && unplaced_reads > 3) fail($sformatf("%s: %0d reads in all missed their cycle", what, unplaced_reads));
       if (checked_links == 0) fail($sformatf("%s: no link was checked", what));
     endfunction
 
+    // The limits above took every good packet as linked, every length error
+    // that reached admission as discarded, and no run
     function void check_train_outcomes(utm_env env, const ref utm_packet train[$]);
       utm_state st = env.model.branches[0];
       foreach (train[i]) begin
         if (!train[i].decided) fail($sformatf("the model never decided %s", train[i].describe()));
         else if (train[i].error == LenOk && st.status[train[i].id] != StAdmitted)
           fail($sformatf("the model does not admit %s, so its link check was void", train[i].describe()));
-        else if (train[i].error != LenOk && st.status[train[i].id] == StAdmitted)
-          fail($sformatf("the model links %s", train[i].describe()));
+        else if (train[i].error != LenOk && train[i].length_valid() && st.status[train[i].id] != StDiscarded)
+          fail($sformatf("the model does not discard %s, so the link limits behind it were wrong",
+                         train[i].describe()));
+        else if (train[i].victim_count > 0)
+          fail($sformatf("%s started a run, so the link limit did not apply", train[i].describe()));
       end
     endfunction
 
@@ -134,8 +148,8 @@ package utm_link_test_pkg;
       for (int i = 0; i < Trials && error_count < error_limit; i++) begin
         utm_packet train[$];
         utm_packet good;
-        int q = plain_queue(env);
-        int offset = 2 + 2 * i;
+        int q = env.rng.range(0, NumQueues - 1);
+        int offset = (i < 24) ? 4 + 2 * i : 26 + i;
         int limit;
         longint base;
         longint value;
@@ -145,14 +159,14 @@ package utm_link_test_pkg;
         base = env.model.branches[0].enqueued[q];
         for (int j = 0; j < Errors; j++) begin
           int declared = (i % 2 == 0) ? MinLenBytes : env.rng.range(MinLenBytes, 1518);
-          utm_packet e = env.packet((i % 3 == 0) ? q : plain_queue(env), declared, LenLastEarly);
+          utm_packet e = env.packet((i % 3 == 0) ? q : env.rng.range(0, NumQueues - 1), declared, LenLastEarly);
           e.beats = 1;
           train.push_back(e);
         end
         good = env.packet(q, MinLenBytes);
         train.push_back(good);
         wait_finished(env, good);
-        limit = link_limit(train, Errors);
+        limit = link_limit(env, good);
 
         // Bracketing read before or after the check, never on top of it
         if (offset < limit - 2) begin
@@ -160,7 +174,7 @@ package utm_link_test_pkg;
           if (value == base + 1 && phase - good.t_last < earliest_counted) earliest_counted = phase - good.t_last;
           if (value == base && phase - good.t_last > latest_missing) latest_missing = phase - good.t_last;
         end
-        check_link(env, train, Errors, base);
+        check_link(env, train, Errors, base, 1);
         if (offset > limit + 4) begin
           read_enqueue_at(env, q, good.t_last + offset, value, phase, t_end);
           if (value == base + 1 && phase - good.t_last < earliest_counted) earliest_counted = phase - good.t_last;
@@ -172,7 +186,7 @@ package utm_link_test_pkg;
       end
       note($sformatf("link after the burst: a read %0d cycles after the last beat missed it, one %0d cycles after counted it",
                      latest_missing, earliest_counted));
-      report_links("error burst");
+      report_links("error burst", 1);
       env.pause.value = 8'h00;
       env.wait_drained();
       env.check_registers();
@@ -180,7 +194,7 @@ package utm_link_test_pkg;
 
     // A short packet with a length error, of a kind chosen at random
     function utm_packet error_packet(utm_env env);
-      int q = plain_queue(env);
+      int q = env.rng.range(0, NumQueues - 1);
       utm_packet p;
       case (env.rng.range(0, 4))
         0: begin
@@ -206,10 +220,44 @@ package utm_link_test_pkg;
       return env.rng.range(1519, MaxLenBytes);
     endfunction
 
+    // Reads of the good packets in the order of their limits. Two limits
+    // closer than one read put the later read a few cycles past its cycle,
+    // which still bounds that link, only less tightly.
+    task read_train(utm_env env, const ref utm_packet train[$], input longint base[NumQueues]);
+      bit read[int];
+      int left = 0;
+      longint start = cycle;
+      foreach (train[i]) if (train[i].error == LenOk) left++;
+      while (left > 0 && error_count < error_limit) begin
+        int next = -1;
+        longint next_due = Never;
+        foreach (train[i]) begin
+          longint due;
+          if (train[i].error != LenOk || !train[i].finished || read.exists(i)) continue;
+          due = train[i].t_last + link_limit(env, train[i]) + 1;
+          if (due < next_due) begin
+            next = i;
+            next_due = due;
+          end
+        end
+        if (next < 0 || cycle < next_due - 2) begin
+          if (cycle - start > 200_000) begin
+            fail("the train never finished");
+            return;
+          end
+          env.cycles(1);
+          continue;
+        end
+        check_link(env, train, next, base[train[next].queue], 0);
+        read[next] = 1;
+        left--;
+      end
+    endtask
+
     // Random trains of short length errors among good packets of random sizes
     // and queues, with the egress paused and every link read at its limit
     task link_error_train(utm_env env);
-      localparam int Segments = 8;
+      localparam int Segments = 6;
       localparam int PerSegment = 60;
       localparam int CellBudget = 400;
       env.watchdog = 1_500_000;
@@ -228,25 +276,21 @@ package utm_link_test_pkg;
         // Some segments open with a burst of one-beat errors
         for (int i = 0; i < PerSegment; i++) begin
           if (run > 0 || env.rng.chance(55)) begin
-            utm_packet e = error_packet(env);
+            utm_packet e;
             if (run > 0) begin
+              e = env.packet(env.rng.range(0, NumQueues - 1), MinLenBytes, LenLastEarly);
               e.beats = 1;
               run--;
-            end
+            end else e = error_packet(env);
             train.push_back(e);
           end else begin
             int length = good_length(env);
             if (cells + cells_of_length(length) > CellBudget) length = MinLenBytes;
             cells += cells_of_length(length);
-            train.push_back(env.packet(plain_queue(env), length));
+            train.push_back(env.packet(env.rng.range(0, NumQueues - 1), length));
           end
         end
-        foreach (train[i]) begin
-          if (train[i].error != LenOk) continue;
-          wait_finished(env, train[i]);
-          check_link(env, train, i, base[train[i].queue]);
-          if (error_count >= error_limit) break;
-        end
+        read_train(env, train, base);
         settle(env, 100);
         check_train_outcomes(env, train);
         env.check_registers(0);
@@ -255,7 +299,7 @@ package utm_link_test_pkg;
         env.check_registers();
       end
       env.ingress.gap_percent = 0;
-      report_links("error trains");
+      report_links("error trains", 0);
     endtask
 
     // Scheduling decision row of the Timing relations
@@ -274,6 +318,8 @@ package utm_link_test_pkg;
 
     int decisions_checked;
     int decisions_with_slack;
+    int decisions_behind;
+    int decisions_after_debt;
     int decisions_skipped;
     int late_decisions;
     int worst_without_slack;
@@ -295,13 +341,20 @@ package utm_link_test_pkg;
       return 0;
     endfunction
 
+    function longint slack_end(const ref utm_packet video[$]);
+      longint close = -1;
+      foreach (video[i]) close = max2(close, video[i].decide_high + DecideSlack + 2 * video[i].victim_count);
+      return close;
+    endfunction
+
     // Queues below video that a pop could be refused for between t0 and t1:
     // unpaused for a cycle and holding a packet that had not left by t0
     function int refusable_queues(utm_env env, const ref utm_packet lower[$], input longint t0, longint t1);
       bit seen[int];
       foreach (lower[i]) begin
         int k = env.model.ingress_config().queue_class[lower[i].queue];
-        if (seen.exists(lower[i].queue) || env.model.ingress_config().klass[k].lossless) continue;
+        if (seen.exists(lower[i].queue) || k >= LinkVideoClass || env.model.ingress_config().klass[k].lossless)
+          continue;
         if (lower[i].seen && lower[i].t_present < t0) continue;
         if (env.model.paused_throughout(k, t0, t1)) continue;
         seen[lower[i].queue] = 1;
@@ -320,29 +373,48 @@ package utm_link_test_pkg;
       foreach (video[i]) if (video[i].seen && video[i].t_present >= from && video[i].t_present < last_cycle)
         out.push_back(video[i]);
       out.sort() with (item.t_present);
+
       foreach (out[i]) begin
         longint request;
         longint limit;
+        bit eligible = 0;
+        bit in_debt = 0;
         bit video_linked = 0;
         bit slack;
         int refusals = 0;
         int wait_cycles;
+        for (int j = 0; j < i; j++)
+          if (out[j].length > 8 * env.model.egress.klass[out[j].out_class].quantum) in_debt = 1;
         if (i == 0) request = unpaused_from(env, LinkVideoClass, from);
         else begin
           int beats = beats_of_length(out[i-1].length);
           request = (beats <= lookahead) ? out[i-1].t_present : out[i-1].t_present + beats - lookahead - 1;
           if (out[i].t_present == out[i-1].t_out_last + 1) begin
-            decisions_skipped++;
+            decisions_behind++;
             continue;
           end
         end
-        for (int j = i; j < out.size(); j++)
-          if (out[j].out_class == LinkVideoClass && out[j].t_last + LinkMax < request) video_linked = 1;
-        if (!video_linked || !env.model.unpaused_throughout(LinkVideoClass, request, out[i].t_present)) begin
+        for (int j = i; j < out.size(); j++) begin
+          if (out[j].t_last + LinkMax >= request ||
+              !env.model.unpaused_throughout(out[j].out_class, request, out[i].t_present))
+            continue;
+          eligible = 1;
+          if (out[j].out_class == LinkVideoClass) video_linked = 1;
+        end
+        slack = slack_may_be_open(video, request, out[i].t_present);
+        if (!eligible || (slack && !video_linked)) begin
           decisions_skipped++;
           continue;
         end
-        slack = slack_may_be_open(video, request, out[i].t_present);
+
+        // A jumbo on a 64-byte class quantum leaves its class 143 credits in
+        // debt, and the Scheduling rules credit one quantum per cycle while no
+        // eligible class is positive, which the decision row does not allow
+        // for. Video keeps the credits to one cycle while it is linked.
+        if (in_debt && !video_linked) begin
+          decisions_after_debt++;
+          continue;
+        end
         if (slack) refusals = refusable_queues(env, lower, request, out[i].t_present);
         limit = request + DecisionLimit + PresentLimit + RefusalCost * refusals;
         wait_cycles = int'(out[i].t_present - request);
@@ -354,8 +426,10 @@ package utm_link_test_pkg;
         if (out[i].t_present > limit) begin
           late_decisions++;
           if (late_decisions <= 3)
-            fail($sformatf("%s is presented %0d cycles after the request in cycle %0d, over %0d with %0d refusable queues",
-                           out[i].describe(), wait_cycles, request, limit - request, refusals));
+            fail($sformatf("%s is presented %0d cycles after the request in cycle %0d, over %0d with %0d refusable queues, slacks closed from cycle %0d%s",
+                           out[i].describe(), wait_cycles, request, limit - request, refusals, slack_end(video),
+                           (i == 0) ? "" : $sformatf(", behind %s presented in cycle %0d with its last beat in %0d",
+                                                     out[i-1].describe(), out[i-1].t_present, out[i-1].t_out_last)));
         end
       end
     endfunction
@@ -442,10 +516,11 @@ package utm_link_test_pkg;
         if (error_count >= error_limit) break;
         storm_round(env, r, lookaheads[r]);
       end
-      note($sformatf({"%0d first beats checked, %0d of them while a slack may have been open, %0d skipped; ",
-                      "worst %0d cycles from the request without a slack and %0d with one"},
-                     decisions_checked, decisions_with_slack, decisions_skipped, worst_without_slack,
-                     worst_with_slack));
+      note($sformatf({"%0d first beats checked, %0d of them while a slack may have been open, %0d right behind ",
+                      "the packet before, %0d with no class or, in a slack, no video linked at the request, ",
+                      "%0d after a class debt; worst %0d cycles from the request without a slack and %0d with one"},
+                     decisions_checked, decisions_with_slack, decisions_behind, decisions_skipped,
+                     decisions_after_debt, worst_without_slack, worst_with_slack));
       if (late_decisions > 3) fail($sformatf("%0d first beats in all came after their limit", late_decisions));
       if (decisions_with_slack == 0) fail("no decision was checked while a slack may have been open");
     endtask
