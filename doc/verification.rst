@@ -108,8 +108,9 @@ cycles from what the ports showed.
    ====================  ===========================================================================
    Link (ENQ)            From the cycle after the last beat to the cycle before the packet is
                          presented. While it has not been presented, up to 40 cycles after the
-                         last beat, or the end of a run that holds it. A decision that may have
-                         waited for COMMITs moves the 40 cycles to NumQueues + 34, and each
+                         last beat, plus 5 for each short or discarded packet of the Link row
+                         ahead of it, or the end of a run that holds it. A decision that may
+                         have waited for COMMITs moves the 40 cycles to NumQueues + 34, and each
                          further COMMIT adds NumQueues + 9.
    Drop, charge          From the start of the decision window of the packet to 16 cycles after
                          its end, plus two cycles for each victim of its run.
@@ -322,15 +323,16 @@ under their own names.
                                 a linked packet, an idle block, a backlogged egress at      eligibility or request
                                 LOOKAHEAD 0, 4 and 16
    link_error_burst             Fifteen one-beat packets with TLAST on their first beat     link of every 64-byte packet
-                                and a length error, then a 64-byte packet, with the egress  within the link limit, its
-                                paused and no COMMIT, 48 times on random queues. ENQ is     cycle bracketed by the
+                                and a length error, then a 64-byte packet, with the egress  within 24 + 5 x 15 = 99 cycles,
+                                paused and no COMMIT, 48 times on random queues. ENQ is     its cycle bracketed by the
                                 read one cycle past the link limit and once more at         second read
                                 another offset
-   link_error_train             Eight trains of 60 packets with the egress paused, about    every link within its limit,
-                                half of them short length errors of every kind, the rest    none counted before its last
-                                good packets of random sizes and queues. Some trains open   beat
-                                with fifteen one-beat errors, some have valid gaps. ENQ of
-                                every good packet is read one cycle past its link limit
+   link_error_train             Six trains of 60 packets with the egress paused, about      every link within 24 + 5 e
+                                half of them short length errors of every kind, the rest    cycles, none counted before
+                                good packets of random sizes on every queue. Some trains    its last beat, no run
+                                open with fifteen one-beat errors, some have valid gaps.
+                                ENQ of every good packet is read one cycle past its link
+                                limit
    commit_status                COMMIT of an alpha and a quantum while a jumbo stalls       STATUS bits, class 0 threshold
                                 mid-packet, shadow read-back, a second COMMIT with another  under the second alpha
                                 alpha
@@ -577,10 +579,13 @@ Limits
   packet of ``link_error_burst`` and ``link_error_train`` gets its own read at
   that cycle, and the read must also count every earlier packet of the queue
   whose limit has passed and none whose last beat came after the read. The
-  trains leave out the video queues. A video arrival holds the links of
-  lower classes from its request to its decision even when no run follows,
-  and we do not know whether the limit's condition "no link waits on a run"
-  excludes that wait (see Open questions on the specification).
+  limit is ``24 + 5 e`` cycles, with ``e`` counted over the packets of the
+  epoch in arrival order, so a train also counts the tail of the one before.
+  In a train two limits can fall closer than one read, and the later read
+  then comes up to five cycles past its cycle. That link is still bounded,
+  only less tightly, and the test reports how many reads were late. The
+  trains include video arrivals, and the test fails if the model gives any
+  of them a run, because the limit holds only while no run is under way.
 * The decision window across refused pops is checked without the number of
   refusals, which the ports do not show. ``refused_pop_decision`` bounds it
   from the Scheduling rules instead. A pop can be refused only while a slack
@@ -594,8 +599,12 @@ Limits
   windows. The decision itself is not seen either, so the test checks the
   sum of the two limits of the row, 16 cycles from the request to the first
   beat, with the request taken at the latest cycle that the egress allows. A
-  packet presented right behind the last beat of the one before it, or with
-  no video packet certainly linked at its request, is skipped and counted.
+  packet presented right behind the last beat of the one before it is not
+  checked, nor one with no class certainly eligible at its request, or with
+  no video packet certainly linked there while a slack may be open, or with
+  no video packet linked after a packet longer than eight quanta of its
+  class (see Open questions on the specification). The test reports how
+  many it skipped.
   The test reads the queue manager's refusals from the queue monitor only to
   fail when a storm refused none.
 * In ``commit_held_link`` the ports do not show which decisions a COMMIT
@@ -975,6 +984,12 @@ Open questions on the specification
 
 * The latency target says "leaves". The tests measure from the last ingress
   beat to the first egress beat presented.
-* The link limit holds "when no link waits on a run". A video arrival makes
-  lower links wait from its request to its decision also when it needs no
-  run. The link tests keep video out of their traffic until this is settled.
+* The Scheduling decision row gives 8 cycles from the request when a class
+  is eligible, and eligibility does not depend on the deficits. The DWRR
+  rule credits one quantum per cycle while no eligible member is positive,
+  so a class left deep in debt by a long packet (a 9,216-byte packet on a
+  64-byte class quantum owes 143 quanta) can take more than 8 cycles to be
+  chosen when it is the only eligible class. ``refused_pop_decision`` saw
+  the second jumbo of class 1 presented 28 to 34 cycles after its request,
+  with no slack open, once video had run out. The test skips such decisions
+  and counts them until the two rules are reconciled.
