@@ -48,7 +48,6 @@ package utm_link_test_pkg;
       fail($sformatf("%s has not arrived after %0d cycles", p.describe(), limit));
     endtask
 
-
     // ENQ_LO read with its access phase in a chosen cycle. The host drives the
     // setup phase right after an edge, so the wait ends two cycles ahead.
     task read_enqueue_at(utm_env env, int q, longint access, output longint value, output longint phase,
