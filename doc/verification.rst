@@ -604,9 +604,8 @@ Limits
   no video packet certainly linked there while a slack may be open, or with
   no video packet linked after a packet longer than eight quanta of its
   class (see Open questions on the specification). The test reports how
-  many it skipped.
-  The test reads the queue manager's refusals from the queue monitor only to
-  fail when a storm refused none.
+  many it skipped. It reads the queue manager's refusals from the queue
+  monitor only to fail when a storm refused none.
 * In ``commit_held_link`` the ports do not show which decisions a COMMIT
   held. Every packet is read at the limit of a held decision, and the streams
   with a second COMMIT at the limit of two, which the model's windows show
