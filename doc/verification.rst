@@ -499,13 +499,21 @@ larger figure.
    dwrr_shares                largest class error 0.3 %           2 %
    storm_egress               4.00 cycles per arrival in each of  reported, no target
                               the three storms
+   link_error_burst           link 69 cycles after the last beat  99 cycles (24 + 5 x 15)
+   link_error_train           every link within its limit, 27     24 + 5 e cycles
+                              of 146 reads up to 5 cycles late
+   refused_pop_decision       worst 22 cycles from the request    16 cycles, plus 5 for each of
+                              with a slack open, 8 without,       the two refusable queues
+                              33 pops refused
    =========================  ==================================  ==============================
 
 In that run ``storm_egress`` had 144 to 194 victims in each storm, 29 or 36
 refused pops and two or six pops that met the eviction of their packet, and
 the model had at most 35 branches open under the simulator and 60 under
-Verilator, against its limit of 64. No top-level test is listed as a known
-failure. An earlier state of the design failed ``video_storm_share``, where
+Verilator, against its limit of 64. The rows of the two link tests and of
+``refused_pop_decision`` come from a later ``make test`` of those tests, on
+both simulators, with the larger figure where they differ. No top-level test is listed as
+a known failure. An earlier state of the design failed ``video_storm_share``, where
 classes 1 and 2 sent two packets in the storm although their pops fit the pop
 slack, and the test now guards that case.
 
