@@ -15,10 +15,12 @@ pipelined so that it routes at full size, which adds three cycles of read
 latency in dequeue. That change was read the same way from its proposal, and
 no fault was shown. The scheduler change that counts refused pops in the
 progress bound, and keeps the pop outcome off the adders of the deficits and
-buckets, was read the same way before its RTL and added R1 to R6. The table
-keeps each case, the fix that went into the plan and the specification, and
-the test or run that covers it. Test names are those of the test list, and a
-run is named by its make target.
+buckets, was read the same way before its RTL and added R1 to R6. T1 and T2
+restate two rows of the timing relations, one that a reference model could
+not follow and one that a directed simulation showed the RTL did not meet.
+The table keeps each case, the fix that went into the plan and the
+specification, and the test or run that covers it. Test names are those of
+the test list, and a run is named by its make target.
 
 .. table:: Findings
 
@@ -105,4 +107,14 @@ run is named by its make target.
    R6    A saturating ghost bound either cannot fail or      minor     The wait saturates at the value that the bound takes   make formal (progress:queue_64, progress:queue_2048,
          fails without a fault past the saturation.                    once the refusal count saturates, at its 7th           progress:bound_queue)
                                                                        refusal. Waits with up to 6 refusals are checked.
+   T1    The Release row let a packet's cells return         minor     The row is narrowed to the reads of dequeue, which     top_storm_exhaust, top_refused_pop_decision, utm_deq_sva
+         anywhere from the cycle it was chosen to 2 cycles             run at most 8 beats ahead of the port. The cells       (a_release_early, a_release_late) in every top-level test
+         after its last beat, about 3,300 cycles for a                 return no earlier than 2 cycles after the beat 8
+         jumbo at 10 Gb/s, so a reference model could not              beats before the last one is accepted.
+         follow the credits in a storm.
+   T2    Fifteen one-beat packets with a length error ahead  minor     The Link row gains 5 cycles for every packet of fewer  top_link_error_train, top_link_error_burst
+         of a 64-byte packet delay its link to 68 cycles               than four beats, or discarded for a length error,
+         after its last beat, over the 24 of the Link row,             among the 16 that reached admission before it, and
+         because each holds admission for five cycles and              holds while no pushout run is under way. Admission
+         takes one beat.                                               and its handshakes are unchanged.
    ====  ==================================================  ========  =====================================================  ============================================================
