@@ -13,6 +13,7 @@ module utm_deq_sva
     input logic                          rst_n,
     input logic                          req,
     input logic                          pkt_valid,
+    input len_t                          pkt_length,
     input logic                          released,
     input cell_t                         released_first,
     input logic                          splice_valid,
@@ -108,6 +109,89 @@ module utm_deq_sva
       (released == (splice_valid && splice_ready)) && (credit_valid == released) &&
       (!released || (released_first == splice_first)));
 
+  // Release window of the Timing relations. Beats at the egress are numbered
+  // from one after each reset, and every packet handed over is given the number
+  // of its last beat. Packets leave and are released in the order handed over.
+  localparam int unsigned ReleaseAhead = 8;
+  localparam int unsigned TrackDepth = 4;
+  localparam int unsigned TrackLevelWidth = $clog2(TrackDepth + 1);
+
+  typedef logic [31:0] beat_number_t;
+  typedef logic signed [31:0] beat_gap_t;
+
+  beat_number_t handed_beats;
+  beat_number_t packet_beats;
+  beat_number_t accepted;
+  beat_number_t accepted_one_ago;
+  beat_number_t accepted_two_ago;
+  beat_number_t track_last[TrackDepth];
+  logic [TrackLevelWidth-1:0] track_count;
+  logic [TrackLevelWidth-1:0] track_slot;
+  beat_number_t oldest_last;
+  beat_gap_t left_one_ago;
+  beat_gap_t left_two_ago;
+
+  assign packet_beats = (beat_number_t'(pkt_length) + beat_number_t'(BeatBytes - 1)) /
+      beat_number_t'(BeatBytes);
+  assign track_slot = track_count - TrackLevelWidth'(released);
+  assign oldest_last = track_last[0];
+
+  // Beats up to the oldest packet's last one still to leave two and three
+  // cycles back, signed so that the counts may wrap
+  assign left_one_ago = beat_gap_t'(oldest_last - accepted_one_ago);
+  assign left_two_ago = beat_gap_t'(oldest_last - accepted_two_ago);
+
+  // Beats accepted before this cycle, the cycle before and the one before that
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted         <= '0;
+      accepted_one_ago <= '0;
+      accepted_two_ago <= '0;
+    end else begin
+      accepted         <= accepted + beat_number_t'(tvalid && tready);
+      accepted_one_ago <= accepted;
+      accepted_two_ago <= accepted_one_ago;
+    end
+  end
+
+  // Last beat of every packet handed over and not yet released, oldest first
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      handed_beats <= '0;
+      track_count  <= '0;
+    end else begin
+      handed_beats <= handed_beats + (pkt_valid ? packet_beats : '0);
+      track_count  <= track_count + TrackLevelWidth'(pkt_valid) - TrackLevelWidth'(released);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < TrackDepth; i++) begin
+      if (pkt_valid && (TrackLevelWidth'(i) == track_slot)) begin
+        track_last[i] <= handed_beats + packet_beats;
+      end else if (released && (i + 1 < TrackDepth)) begin
+        track_last[i] <= track_last[i+1];
+      end
+    end
+  end
+
+  a_track_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pkt_valid |-> track_slot < TrackLevelWidth'(TrackDepth));
+
+  // Released in a cycle after the handover, so after the packet was chosen
+  a_release_after_choice :
+  assert property (@(posedge clk) disable iff (!rst_n) released |-> track_count != '0);
+
+  // Not before 2 cycles after the beat ReleaseAhead beats ahead of the last one
+  a_release_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      released |-> left_one_ago <= beat_gap_t'(ReleaseAhead));
+
+  // Not later than 2 cycles after the last beat
+  a_release_late :
+  assert property (@(posedge clk) disable iff (!rst_n) track_count != '0 |-> left_two_ago > 0);
+
 endmodule
 
 bind utm_deq utm_deq_sva #(
@@ -119,6 +203,7 @@ bind utm_deq utm_deq_sva #(
     .rst_n          (rst_n),
     .req            (next.req),
     .pkt_valid      (pkt.valid),
+    .pkt_length     (pkt.desc.length),
     .released       (pkt.released),
     .released_first (pkt.released_first),
     .splice_valid   (release_splice.valid),
