@@ -410,13 +410,12 @@ cover its five cycles.
 Dequeue reads a packet at most 8 beats ahead of the port (the output FIFO and
 the reads in flight through the data buffer), and it releases the packet in
 the cycle after its last read at the earliest. This gives the lower edge of
-the Release row.
-For example, a 9,216-byte packet leaves in 576 beats, so its cells return
-between 2 cycles after beat 568 is accepted and 2 cycles after beat 576, a
-window of about 46 cycles at 10 Gb/s. A one-beat packet right behind it
-returns its cell no earlier than 2 cycles after beat 569 of the long packet
-is accepted. A stalled egress (TREADY low) holds the reads back with the
-beats, so the window keeps its 8 beats whatever TREADY does.
+the Release row. For example, a 9,216-byte packet leaves in 576 beats, so its
+cells return between 2 cycles after beat 568 is accepted and 2 cycles after
+beat 576, a window of about 46 cycles at 10 Gb/s. A one-beat packet right
+behind it returns its cell no earlier than 2 cycles after beat 569 of the long
+packet is accepted. A stalled egress (TREADY low) holds the reads back with
+the beats, so the window keeps its 8 beats whatever TREADY does.
 
 Requests that meet
 ------------------
