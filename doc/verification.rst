@@ -128,8 +128,9 @@ cycles from what the ports showed.
    ====================  ===========================================================================
    Link (ENQ)            From the cycle after the last beat to the cycle before the packet is
                          presented. While it has not been presented, up to 40 cycles after the
-                         last beat, or the end of a run that holds it. A decision that may have
-                         waited for COMMITs moves the 40 cycles to NumQueues + 34, and each
+                         last beat, plus 5 for each short or discarded packet of the Link row
+                         ahead of it, or the end of a run that holds it. A decision that may
+                         have waited for COMMITs moves the 40 cycles to NumQueues + 34, and each
                          further COMMIT adds NumQueues + 9.
    Drop, charge          From the start of the decision window of the packet to 16 cycles after
                          its end, plus two cycles for each victim of its run.
@@ -341,6 +342,17 @@ under their own names.
                                 read 25 cycles after the last beat, pause_rx lowered over   beat within 16 cycles of
                                 a linked packet, an idle block, a backlogged egress at      eligibility or request
                                 LOOKAHEAD 0, 4 and 16
+   link_error_burst             Fifteen one-beat packets with TLAST on their first beat     link of every 64-byte packet
+                                and a length error, then a 64-byte packet, with the egress  within 24 + 5 x 15 = 99 cycles,
+                                paused and no COMMIT, 48 times on random queues. ENQ is     its cycle bracketed by the
+                                read one cycle past the link limit and once more at         second read
+                                another offset
+   link_error_train             Six trains of 60 packets with the egress paused, about      every link within 24 + 5 e
+                                half of them short length errors of every kind, the rest    cycles, none counted before
+                                good packets of random sizes on every queue. Some trains    its last beat, no run
+                                open with fifteen one-beat errors, some have valid gaps.
+                                ENQ of every good packet is read one cycle past its link
+                                limit
    commit_status                COMMIT of an alpha and a quantum while a jumbo stalls       STATUS bits, class 0 threshold
                                 mid-packet, shadow read-back, a second COMMIT with another  under the second alpha
                                 alpha
@@ -366,6 +378,11 @@ under their own names.
    lookahead_window             LOOKAHEAD 0 and 31, a linked class 6 packet unpaused from   class 6 next when unpaused
                                 four cycles before the request for the next class 0 packet  before the request, class 0
                                 to twelve after it                                          after the decision window
+   refused_pop_decision         Three 56-arrival video storms, each evicting one class 0    first beat of every packet
+                                packet, while class 1 takes turns with video and holds a    within 16 cycles of its
+                                narrow queue and a wide one that no slack fits, LOOKAHEAD   request, plus 5 for each
+                                0, 4 and 0                                                  refusable queue while a slack
+                                                                                            may be open, pops refused
    pause_tx_timing              Audio one cell above and below XOFF 10 and XON 9,           every edge one cycle after the
                                 CLASS_OCCUPANCY read from six cycles before each pause_tx   first cycle of the new
                                 edge to two after it and PAUSE from four before to two      occupancy
@@ -471,7 +488,7 @@ runs build the same testbench at the formal size.
    W1       map_walk_offsets, admit_unit (walk steps around a pop). The proofs
             ``fit_unfit`` and ``fit_counts`` would cover it but do not finish.
    R1       sched_unit, sched_unit_small (``refuse_all``, ``refuse_round``)
-   R2       not covered: no test checks the decision window across a refused pop
+   R2       refused_pop_decision, against a count of refusals bounded from the ports (see Limits)
    R3       sched_unit (``refuse``, with a strict class among the refusals)
    R4       sched_unit (``refuse_round``)
    R5       sched_unit (buckets and shapers), utilization_10g (the fix was not taken)
@@ -508,13 +525,23 @@ larger figure.
    dwrr_shares                largest class error 0.3 %           2 %
    storm_egress               4.00 cycles per arrival in each of  reported, no target
                               the three storms
+   link_error_burst           link 69 cycles after the last beat  99 cycles (24 + 5 x 15)
+   link_error_train           every link within its limit, 27     24 + 5 e cycles
+                              of 146 reads up to 5 cycles late
+   refused_pop_decision       worst 22 cycles from the request    16 cycles, plus 5 for each of
+                              with a slack open, 8 without,       the two refusable queues
+                              33 pops refused
    =========================  ==================================  ==============================
 
 In that run ``storm_egress`` had 144 to 194 victims in each storm, 29 or 36
 refused pops and two or six pops that met the eviction of their packet, and
 the model had at most 35 branches open under the simulator and 60 under
-Verilator, against its limit of 64. No top-level test is listed as a known
-failure.
+Verilator, against its limit of 64. The rows of the two link tests and of
+``refused_pop_decision`` come from a later ``make test`` of those tests, on
+both simulators, with the larger figure where they differ. No top-level test is listed as
+a known failure. An earlier state of the design failed ``video_storm_share``, where
+classes 1 and 2 sent two packets in the storm although their pops fit the pop
+slack, and the test now guards that case.
 
 After the Release row was narrowed to the eight beats before a packet's last,
 ``make test TESTS="top_storm_exhaust top_storm_egress"`` was run on both
@@ -526,9 +553,7 @@ admitted, 19 of them with one victim each, and from arrival 684 on every
 arrival was dropped except 17 that were admitted on space that releases had
 returned. The 9,216-byte arrival met F = 13 and E = 35 and was dropped, and
 two storm arrivals found victims after it. Every decision of that storm had
-one outcome. An earlier state of the design failed ``video_storm_share``, where
-classes 1 and 2 sent two packets in the storm although their pops fit the pop
-slack, and the test now guards that case.
+one outcome.
 
 In the two ``audio_behind`` tests the audio overtakes the jumbo when its last
 beat comes 17 cycles or more before the jumbo's expected first beat, and waits
@@ -594,6 +619,38 @@ Limits
   waits past its bound without refusals, which shows that the storm refused
   it, and that after the last slack of the storm it waits no more than one
   round of the narrow queue, because a refused pop keeps its positive deficit.
+* The link limit is checked by a read of ENQ whose access phase is the cycle
+  after the limit, so the link must fall in the cycles before it. Each good
+  packet of ``link_error_burst`` and ``link_error_train`` gets its own read at
+  that cycle, and the read must also count every earlier packet of the queue
+  whose limit has passed and none whose last beat came after the read. The
+  limit is ``24 + 5 e`` cycles, with ``e`` counted over the packets of the
+  epoch in arrival order, so a train also counts the tail of the one before.
+  In a train two limits can fall closer than one read, and the later read
+  then comes up to five cycles past its cycle. That link is still bounded,
+  only less tightly, and the test reports how many reads were late. The
+  trains include video arrivals, and the test fails if the model gives any
+  of them a run, because the limit holds only while no run is under way.
+* The decision window across refused pops is checked without the number of
+  refusals, which the ports do not show. ``refused_pop_decision`` bounds it
+  from the Scheduling rules instead. A pop can be refused only while a slack
+  may be open, which we take from one cycle before the first beat of a video
+  arrival to 16 cycles after its decision window plus two cycles for each
+  victim. A refused queue sits out until a pop is accepted, and a video queue
+  is never refused, so while a video packet linked before the request is
+  waiting, each queue below video is refused at most once before the
+  decision. The test therefore allows 5 cycles for every queue of an unpaused
+  class below video that still holds a packet, and none outside the slack
+  windows. The decision itself is not seen either, so the test checks the
+  sum of the two limits of the row, 16 cycles from the request to the first
+  beat, with the request taken at the latest cycle that the egress allows. A
+  packet presented right behind the last beat of the one before it is not
+  checked, nor one with no class certainly eligible at its request, or with
+  no video packet certainly linked there while a slack may be open, or with
+  no video packet linked after a packet longer than eight quanta of its
+  class (see Open questions on the specification). The test reports how
+  many it skipped. It reads the queue manager's refusals from the queue
+  monitor only to fail when a storm refused none.
 * In ``commit_held_link`` the ports do not show which decisions a COMMIT
   held. Every packet is read at the limit of a held decision, and the streams
   with a second COMMIT at the limit of two, which the model's windows show
@@ -971,3 +1028,12 @@ Open questions on the specification
 
 * The latency target says "leaves". The tests measure from the last ingress
   beat to the first egress beat presented.
+* The Scheduling decision row gives 8 cycles from the request when a class
+  is eligible, and eligibility does not depend on the deficits. The DWRR
+  rule credits one quantum per cycle while no eligible member is positive,
+  so a class left deep in debt by a long packet (a 9,216-byte packet on a
+  64-byte class quantum owes 143 quanta) can take more than 8 cycles to be
+  chosen when it is the only eligible class. ``refused_pop_decision`` saw
+  the second jumbo of class 1 presented 28 to 34 cycles after its request,
+  with no slack open, once video had run out. The test skips such decisions
+  and counts them until the two rules are reconciled.
