@@ -386,8 +386,9 @@ cycle is free within the stated window.
                                                         the unsent beats of the packets before it fall to
                                                         ``LOOKAHEAD``.
    Scheduling decision                                  Within 8 cycles of the request when a class is
-                                                        eligible, plus 5 cycles for every refused pop in
-                                                        between, and the first beat is presented within 8
+                                                        eligible, plus 5 cycles for every refused pop and
+                                                        one cycle for every credit cycle in between (see
+                                                        below), and the first beat is presented within 8
                                                         more cycles.
    Discard credit                                       Applied before the next admission decision.
    Pushout run                                          Answered in ``A+3`` for a request taken in ``A`` that
@@ -417,6 +418,30 @@ window of about 46 cycles at 10 Gb/s. A one-beat packet right behind it
 returns its cell no earlier than 2 cycles after beat 569 of the long packet
 is accepted. A stalled egress (TREADY low) holds the reads back with the
 beats, so the window keeps its 8 beats whatever TREADY does.
+
+A credit cycle of the Scheduling row is a cycle in which the decision waits
+for background credit (see Scheduling). That is a cycle in which no strict
+class is eligible and the eligible classes are credited because none of them
+has a positive deficit, or in which the queues of the class that would be
+chosen (the highest eligible strict class, else the first class in round-robin
+order with a positive deficit) are credited because none of its non-empty
+queues has a positive deficit. Both levels gain one quantum per cycle and are
+credited in the same cycles, so a cycle in which both are credited counts
+once. A member left at a deficit ``D`` of zero or less turns positive after
+``floor(-D / Q) + 1`` credits of its quantum ``Q``, and because a debit leaves
+a deficit above ``-L``, this is at most ``ceil(L / Q)``. While the eligible
+classes and the chosen class stay the same, the credit cycles are therefore
+the larger of the two levels' counts, not their sum. A refused pop can start
+credit anew among the members it leaves, and those cycles count too.
+
+For example, class 1 has a quantum of 64 bytes and its one queue a quantum of
+2,048 bytes, and both deficits are at their quanta when a 9,216-byte packet of
+that queue is chosen. The class is left at -9,152 and the queue at -7,168. If
+class 1 is then the only eligible class when dequeue asks again, the class
+needs 144 credits and its queue 4, which run in the same cycles. The decision
+comes within 8 + 144 = 152 cycles of the request, and the first beat within
+160. Credit given before the request, for example while the long packet was
+leaving and no other class had a positive deficit, shortens this.
 
 Requests that meet
 ------------------
