@@ -29,6 +29,9 @@ module utm_sched_sva
     input logic signed      [DeficitWidth-1:0] class_deficit [NumClasses]
 );
 
+  localparam int unsigned DecisionCycles = 8;
+  localparam int unsigned RefusalCycles = 5;
+
   typedef logic signed [DeficitWidth-1:0] deficit_t;
 
   // A credit reaches the stored deficit one cycle late
@@ -108,6 +111,84 @@ module utm_sched_sva
     a_class_deficit :
     assert property (@(posedge clk) disable iff (!rst_n) started |-> class_deficit[k] == class_expected[k]);
   end
+
+  // Decision window
+  class_t last_shared;
+  logic strict_any;
+  logic pick_valid;
+  class_t pick_class;
+  logic class_waits;
+  logic queues_wait;
+  logic credit_cycle;
+  int unsigned waited;
+  int unsigned allowance;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_shared <= '0;
+    end else if (pop_done && pop_accepted && !chosen_strict) begin
+      last_shared <= chosen_class;
+    end
+  end
+
+  // The class the rules would choose now, and whether it waits on credit
+  always_comb begin
+    logic [NumClasses-1:0] shared_eligible;
+    logic [NumClasses-1:0] shared_positive;
+    logic [NumClasses-1:0] queue_backlog;
+    logic [NumClasses-1:0] queue_ready;
+    strict_any = 1'b0;
+    pick_valid = 1'b0;
+    pick_class = '0;
+    shared_eligible = '0;
+    shared_positive = '0;
+    queue_backlog = '0;
+    queue_ready = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      if (usable[q]) queue_backlog[queue_class[q]] = 1'b1;
+      if (usable[q] && (queue_deficit[q] > 0)) queue_ready[queue_class[q]] = 1'b1;
+    end
+    for (int k = 0; k < NumClasses; k++) begin
+      if (eligible[k] && class_sched[k].strict) begin
+        strict_any = 1'b1;
+        pick_valid = 1'b1;
+        pick_class = class_t'(k);
+      end
+      shared_eligible[k] = eligible[k] && !class_sched[k].strict;
+      shared_positive[k] = shared_eligible[k] && (class_deficit[k] > 0);
+    end
+    if (!strict_any) begin
+      for (int i = NumClasses - 1; i >= 0; i--) begin
+        int unsigned k;
+        k = (int'(last_shared) + i) % NumClasses;
+        if (shared_positive[k]) begin
+          pick_valid = 1'b1;
+          pick_class = class_t'(k);
+        end
+      end
+    end
+    class_waits = !strict_any && (|shared_eligible) && !(|shared_positive);
+    queues_wait = pick_valid && queue_backlog[pick_class] && !queue_ready[pick_class];
+  end
+
+  assign credit_cycle = class_waits || queues_wait;
+
+  // Cycles since the request, and what the timing relations allow. The cycles
+  // in which the queue manager holds an offered pop or its outcome are not
+  // counted, because the queue manager bounds those and not the scheduler.
+  always_ff @(posedge clk) begin
+    if (!rst_n || !req) begin
+      waited    <= 0;
+      allowance <= DecisionCycles;
+    end else begin
+      if ((|eligible) && !outstanding && !(pop_valid && !pop_ready)) waited <= waited + 1;
+      if (credit_cycle) allowance <= allowance + 1;
+      if (pop_done && !pop_accepted) allowance <= allowance + RefusalCycles + int'(credit_cycle);
+    end
+  end
+
+  a_decision_window :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid && pop_ready |-> waited <= allowance);
 
   // Pop handshake
   a_pop_held :
