@@ -15,9 +15,10 @@ pipelined so that it routes at full size, which adds three cycles of read
 latency in dequeue. That change was read the same way from its proposal, and
 no fault was shown. The scheduler change that counts refused pops in the
 progress bound, and keeps the pop outcome off the adders of the deficits and
-buckets, was read the same way before its RTL and added R1 to R6. The table
-keeps each case, the fix that went into the plan and the specification, and
-the test or run that covers it. Test names are those of the test list, and a
+buckets, was read the same way before its RTL and added R1 to R6. R7 was
+found in simulation by ``refused_pop_decision`` rather than by a reading. The
+table keeps each case, the fix that went into the plan and the specification,
+and the test or run that covers it. Test names are those of the test list, and a
 run is named by its make target.
 
 .. table:: Findings
@@ -105,4 +106,10 @@ run is named by its make target.
    R6    A saturating ghost bound either cannot fail or      minor     The wait saturates at the value that the bound takes   make formal (progress:queue_64, progress:queue_2048,
          fails without a fault past the saturation.                    once the refusal count saturates, at its 7th           progress:bound_queue)
                                                                        refusal. Waits with up to 6 refusals are checked.
+   R7    The Scheduling decision row of the timing           minor     The row adds one cycle for every credit cycle in       top_refused_pop_decision (its decisions after a class
+         relations gives 8 cycles from the request, but a              between, counted at the class level and at the queue   debt are skipped until its check is restored),
+         class left far in debt by a long packet waits                 level of the class that would be chosen. The levels    sched_unit, sched_unit_small (a_decision_window)
+         for background credit. The second jumbo of class              are credited in the same cycles, so a member at
+         1 on a 64-byte quantum was presented 28 to 34                 deficit ``D`` waits ``floor(-D / Q) + 1`` cycles.
+         cycles after its request once video had run out.
    ====  ==================================================  ========  =====================================================  ============================================================
