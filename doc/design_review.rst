@@ -15,10 +15,11 @@ pipelined so that it routes at full size, which adds three cycles of read
 latency in dequeue. That change was read the same way from its proposal, and
 no fault was shown. The scheduler change that counts refused pops in the
 progress bound, and keeps the pop outcome off the adders of the deficits and
-buckets, was read the same way before its RTL and added R1 to R6. T1 and T2
-restate two rows of the timing relations, one that a reference model could
-not follow and one that a directed simulation showed the RTL did not meet.
-The table keeps each case, the fix that went into the plan and the
+buckets, was read the same way before its RTL and added R1 to R6. R7 was
+found in simulation by ``refused_pop_decision`` rather than by a reading. T1
+and T2 restate two rows of the timing relations, one that a reference model
+could not follow and one that a directed simulation showed the RTL did not
+meet. The table keeps each case, the fix that went into the plan and the
 specification, and the test or run that covers it. Test names are those of
 the test list, and a run is named by its make target.
 
@@ -107,6 +108,12 @@ the test list, and a run is named by its make target.
    R6    A saturating ghost bound either cannot fail or      minor     The wait saturates at the value that the bound takes   make formal (progress:queue_64, progress:queue_2048,
          fails without a fault past the saturation.                    once the refusal count saturates, at its 7th           progress:bound_queue)
                                                                        refusal. Waits with up to 6 refusals are checked.
+   R7    The Scheduling decision row of the timing           minor     The row adds one cycle for every credit cycle in       top_refused_pop_decision (its decisions after a class
+         relations gives 8 cycles from the request, but a              between, counted at the class level and at the queue   debt are skipped until its check is restored),
+         class left far in debt by a long packet waits                 level of the class that would be chosen. The levels    sched_unit, sched_unit_small (a_decision_window)
+         for background credit. The second jumbo of class              are credited in the same cycles, so a member at
+         1 on a 64-byte quantum was presented 28 to 34                 deficit ``D`` waits ``floor(-D / Q) + 1`` cycles.
+         cycles after its request once video had run out.
    T1    The Release row let a packet's cells return         minor     The row is narrowed to the reads of dequeue, which     top_storm_exhaust, top_refused_pop_decision, utm_deq_sva
          anywhere from the cycle it was chosen to 2 cycles             run at most 8 beats ahead of the port. The cells       (a_release_early, a_release_late) in every top-level test
          after its last beat, about 3,300 cycles for a                 return no earlier than 2 cycles after the beat 8
