@@ -9,14 +9,14 @@
 [gold]
 read_slang --best-effort-hierarchy -F gold/sim_macros.f -F gold/utm_top.f --top utm_top
 hierarchy -top utm_top
-blackbox utm_bufmgr* utm_qmgr* utm_pushout* utm_sched* utm_deq* utm_regs* utm_stat_counter* utm_ram_1r1w* utm_sync_fifo* fakeregfile*
+blackbox utm_bufmgr* utm_qmgr* utm_pushout* utm_sched* utm_deq* utm_regs* utm_stat_counter* utm_ram_1r1w* utm_sync_fifo* utm_data_buf* fakeregfile*
 flatten
 prep -top utm_top
 
 [gate]
 read_slang --best-effort-hierarchy -F rtl/sim_macros.f -F rtl/utm_top.f --top utm_top
 hierarchy -top utm_top
-blackbox utm_bufmgr* utm_qmgr* utm_pushout* utm_sched* utm_deq* utm_regs* utm_stat_counter* utm_ram_1r1w* utm_sync_fifo* fakeregfile*
+blackbox utm_bufmgr* utm_qmgr* utm_pushout* utm_sched* utm_deq* utm_regs* utm_stat_counter* utm_ram_1r1w* utm_sync_fifo* utm_data_buf* fakeregfile*
 flatten
 prep -top utm_top
 
