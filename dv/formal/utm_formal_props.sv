@@ -636,6 +636,8 @@ module utm_formal_props
   assert property (@(posedge clk) (!rst_n || !(seen_low_wait && seen_audio_wait)));
   reach_queue_bound :
   assert property (@(posedge clk) (!rst_n || (queue_at_bound == '0)));
+  reach_refused_wait :
+  assert property (@(posedge clk) (!rst_n || !(audio_shaped && waited_past_refusal[0])));
 `endif
 
 `ifdef UTM_FORMAL_PROGRESS
@@ -643,9 +645,9 @@ module utm_formal_props
   progress_queue :
   assert property (@(posedge clk) (!rst_n || (queue_late == '0)));
   progress_low_class :
-  assert property (@(posedge clk) (!rst_n || !audio_shaped || (waited[0] <= 4'(LowClassWait))));
+  assert property (@(posedge clk) (!rst_n || !low_class_late));
   progress_audio :
-  assert property (@(posedge clk) (!rst_n || !audio_shaped || (waited[Audio] <= 4'(AudioWait))));
+  assert property (@(posedge clk) (!rst_n || !audio_late));
 
 `ifdef UTM_FORMAL_FREE_QMGR
   // Lemmas for the induction of progress_queue, on the scheduler's registers

@@ -144,43 +144,74 @@
       .margin_best (margin_best),
       .pushout_mode(pushout_mode)
   );
-  logic [3:0] waited[NumClasses];
+  localparam int unsigned ClassWaitWidth = 6;
+  localparam int unsigned WaitCycleWidth = 10;
+
+  logic [ClassWaitWidth-1:0] waited[NumClasses];
+  logic [WaitCycleWidth-1:0] wait_cycles[NumClasses];
+  queue_wait_t class_refused[NumClasses];
+  logic [NumClasses-1:0] waited_past_refusal;
   queue_wait_t queue_waited[NumQueues];
   queue_wait_t queue_bound[NumQueues];
   logic [NumQueues-1:0] queue_bounded;
 
-  utm_ghost_progress u_ghost_progress (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .pop          (pop),
-      .pkt          (pkt),
-      .qstate       (qstate),
-      .cls          (cls),
-      .cfg          (cfg),
-      .pause_rx     (pause_rx),
-      .m_axis_tready(m_axis_tready),
-      .waited       (waited),
-      .queue_waited (queue_waited),
-      .queue_bound  (queue_bound),
-      .queue_bounded(queue_bounded)
+  utm_ghost_progress #(
+      .WaitWidth (ClassWaitWidth),
+      .CycleWidth(WaitCycleWidth)
+  ) u_ghost_progress (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pop                (pop),
+      .pkt                (pkt),
+      .qstate             (qstate),
+      .cls                (cls),
+      .cfg                (cfg),
+      .pause_rx           (pause_rx),
+      .m_axis_tready      (m_axis_tready),
+      .waited             (waited),
+      .wait_cycles        (wait_cycles),
+      .class_refused      (class_refused),
+      .waited_past_refusal(waited_past_refusal),
+      .queue_waited       (queue_waited),
+      .queue_bound        (queue_bound),
+      .queue_bounded      (queue_bounded)
   );
 
   // Audio is the top class. Shaped to at most a quarter byte per cycle with a
   // burst of 64 bytes, it can take at most two decisions in a row (each costs
   // 64 bytes or more and needs a bucket of zero or more), and we allow one
   // more for a decision already under way. Audio itself, being strict, waits
-  // for at most the one decision under way.
+  // for at most the one decision under way. Both bounds gain the refusal term
+  // of the class.
   localparam int unsigned Audio = NumClasses - 1;
   localparam int unsigned AudioRateMax = 1 << (RateFracBits - 2);
   localparam int unsigned AudioBurstMax = 64;
   localparam int unsigned LowClassWait = 3;
   localparam int unsigned AudioWait = 1;
 
+  // A wait through refused pops can outlast the audio bucket, which regains a
+  // 64-byte decision every 256 cycles, so class 0 is owed one more decision
+  // for each 256 cycles of its wait. No bounded task runs that long.
+  localparam int unsigned AudioRefillShift = $clog2((AudioBurstMax << RateFracBits) / AudioRateMax);
+
   logic audio_shaped;
+  queue_wait_t low_class_bound;
+  queue_wait_t audio_bound;
+  logic low_class_late;
+  logic audio_late;
 
   assign audio_shaped = cfg.class_sched[Audio].strict && cfg.class_sched[Audio].shaped &&
       (cfg.class_sched[Audio].rate <= RateWidth'(AudioRateMax)) &&
       (cfg.class_sched[Audio].burst <= BurstWidth'(AudioBurstMax));
+
+  // Saturated terms lift the bound
+  assign low_class_bound = ((class_refused[0] == '1) || (wait_cycles[0] == '1)) ? '1 :
+      QueueWaitWidth'(LowClassWait) + QueueWaitWidth'(wait_cycles[0] >> AudioRefillShift) +
+      class_refused[0];
+  assign audio_bound = (class_refused[Audio] == '1) ? '1 :
+      QueueWaitWidth'(AudioWait) + class_refused[Audio];
+  assign low_class_late = audio_shaped && (QueueWaitWidth'(waited[0]) > low_class_bound);
+  assign audio_late = audio_shaped && (QueueWaitWidth'(waited[Audio]) > audio_bound);
 
   // Backlogged queues passed more often than their bound
   logic [NumQueues-1:0] queue_late;

@@ -3,7 +3,8 @@ module utm_ghost_progress
   import utm_pkg::*;
   import utm_ghost_pkg::*;
 #(
-    parameter int unsigned WaitWidth = 4
+    parameter int unsigned WaitWidth  = 6,
+    parameter int unsigned CycleWidth = 10
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -14,9 +15,12 @@ module utm_ghost_progress
            utm_cfg_if                     cfg,
     input  logic         [PauseWidth-1:0] pause_rx,
     input  logic                          m_axis_tready,
-    output logic         [ WaitWidth-1:0] waited       [NumClasses],
-    output queue_wait_t                   queue_waited [ NumQueues],
-    output queue_wait_t                   queue_bound  [ NumQueues],
+    output logic         [ WaitWidth-1:0] waited             [NumClasses],
+    output logic         [CycleWidth-1:0] wait_cycles        [NumClasses],
+    output queue_wait_t                   class_refused      [NumClasses],
+    output logic         [NumClasses-1:0] waited_past_refusal,
+    output queue_wait_t                   queue_waited       [ NumQueues],
+    output queue_wait_t                   queue_bound        [ NumQueues],
     output logic         [ NumQueues-1:0] queue_bounded
 );
 
@@ -73,21 +77,75 @@ module utm_ghost_progress
     end
   end
 
-  // Eligible by the rule, with an unshaped port draining at full rate
+  // Eligible by the rule, with an unshaped port draining at full rate. An open
+  // pop slack does not end a wait, so waits run on through refused pops.
   always_comb begin
     for (int k = 0; k < NumClasses; k++) begin
-      eligible[k] = backlog[k] && !pause_rx[k] && allowed[k] && !cfg.port.shaped &&
-          !cls.slack_active && m_axis_tready;
+      eligible[k] = backlog[k] && !pause_rx[k] && allowed[k] && !cfg.port.shaped && m_axis_tready;
     end
   end
 
-  // Decisions of other classes since a class became eligible
+  // Pop outcomes, with the queue and class of the pop as granted
+  queue_t granted_queue;
+  class_t granted_class;
+  logic   refused;
+
+  always_ff @(posedge clk) begin
+    if (pop.valid && pop.ready) begin
+      granted_queue <= pop.queue;
+      granted_class <= cls.queue_class[pop.queue];
+    end
+  end
+
+  assign refused = pop.done && !pop.accepted;
+
+  // Decisions of other classes, cycles and refused pops since a class became
+  // eligible. The refusal term of the class bound is one decision for each
+  // refused pop of a strict class, and S(c), the sum of ceil(Q_j / 64) over the
+  // other classes that are not strict, for each of a class that is not. It is
+  // summed at each refusal, and a sum that would pass its width lifts the term.
+  localparam int unsigned ClassShareWidth = $clog2((NumClasses - 1) * 1024 + 1);
+
+  logic [ClassShareWidth-1:0] class_others[NumClasses];
+  logic [QueueWaitWidth:0] class_refused_next[NumClasses];
+  logic [NumClasses-1:0] class_was_refused;
+
+  always_comb begin
+    for (int k = 0; k < NumClasses; k++) begin
+      class_others[k] = '0;
+      for (int j = 0; j < NumClasses; j++) begin
+        if ((j != k) && !cfg.class_sched[j].strict) begin
+          class_others[k] += ClassShareWidth'((cfg.class_sched[j].quantum + 63) >> 6);
+        end
+      end
+      class_refused_next[k] = {1'b0, class_refused[k]} + (cfg.class_sched[k].strict ?
+          (QueueWaitWidth + 1)'(1) : (QueueWaitWidth + 1)'(class_others[k]));
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int k = 0; k < NumClasses; k++) begin
       if (!rst_n || !eligible[k] || (pkt.valid && (pkt.desc.klass == class_t'(k)))) begin
         waited[k] <= '0;
-      end else if (pkt.valid && (waited[k] != '1)) begin
-        waited[k] <= waited[k] + 1'b1;
+        wait_cycles[k] <= '0;
+        class_refused[k] <= '0;
+        class_was_refused[k] <= 1'b0;
+        waited_past_refusal[k] <= 1'b0;
+      end else begin
+        if (pkt.valid && (waited[k] != '1)) begin
+          waited[k] <= waited[k] + 1'b1;
+        end
+        if (wait_cycles[k] != '1) begin
+          wait_cycles[k] <= wait_cycles[k] + 1'b1;
+        end
+        if (refused && (granted_class == class_t'(k))) begin
+          class_was_refused[k] <= 1'b1;
+          class_refused[k] <= class_refused_next[k][QueueWaitWidth] ? '1 :
+              class_refused_next[k][QueueWaitWidth-1:0];
+        end
+        if (pkt.valid && class_was_refused[k]) begin
+          waited_past_refusal[k] <= 1'b1;
+        end
       end
     end
   end
@@ -98,19 +156,18 @@ module utm_ghost_progress
   // and the quanta hold still and no quantum of the class is zero.
   localparam int unsigned RoundWidth = LenWidth + 1;
   localparam int unsigned ShareWidth = $clog2((NumQueues - 1) * 1024 + 1);
-  localparam int unsigned RefusalWidth = 3;
 
   typedef logic [LenWidth:0] span_t;
 
   class_t last_class[NumQueues];
   logic [QuantumWidth-1:0] last_quantum[NumQueues];
   logic steady;
-  queue_t granted_queue;
-  logic refused;
   span_t quantum_upto_max[NumQueues];
   logic [RoundWidth-1:0] rounds[NumQueues];
   logic [ShareWidth-1:0] others[NumQueues];
-  logic [RefusalWidth-1:0] refusals[NumQueues];
+  queue_wait_t refusal_share[NumQueues];
+  logic [QueueWaitWidth:0] refusal_share_next[NumQueues];
+  logic [QueueWaitWidth:0] bound_sum[NumQueues];
 
   always_ff @(posedge clk) begin
     last_class   <= cls.queue_class;
@@ -139,35 +196,32 @@ module utm_ghost_progress
           queue_bounded[q] &= (cfg.queue_quantum[j] != '0);
         end
       end
-      // A saturated refusal count lifts the bound, so the wait is never held
-      // to a bound it is not owed.
-      queue_bound[q] = (refusals[q] == '1) ? '1 :
-          QueueWaitWidth'(rounds[q] * others[q]) + QueueWaitWidth'(refusals[q] * others[q]);
+      // The refusal term is summed at each refused pop, so no multiplier sits
+      // in the proof. A bound past its width is lifted, which takes at least
+      // 170 refusals in one wait at the formal size, and thousands at the
+      // quanta of the unbounded proofs.
+      refusal_share_next[q] = {1'b0, refusal_share[q]} + (QueueWaitWidth + 1)'(others[q]);
+      bound_sum[q] = (QueueWaitWidth + 1)'(rounds[q] * others[q]) + {1'b0, refusal_share[q]};
+      queue_bound[q] = ((refusal_share[q] == '1) || bound_sum[q][QueueWaitWidth]) ? '1 :
+          bound_sum[q][QueueWaitWidth-1:0];
     end
   end
 
   // A refused pop is no decision, but the wait goes on through it and the
   // bound grows by one round of the other queues.
   always_ff @(posedge clk) begin
-    if (pop.valid && pop.ready) begin
-      granted_queue <= pop.queue;
-    end
-  end
-
-  assign refused = pop.done && !pop.accepted;
-
-  always_ff @(posedge clk) begin
     for (int q = 0; q < NumQueues; q++) begin
       if (!rst_n || !steady || !qstate.nonempty[q] ||
           (pkt.valid && (pkt.desc.queue == queue_t'(q)))) begin
-        queue_waited[q] <= '0;
-        refusals[q] <= '0;
+        queue_waited[q]  <= '0;
+        refusal_share[q] <= '0;
       end else begin
         if (pkt.valid && (pkt.desc.klass == cls.queue_class[q]) && (queue_waited[q] != '1)) begin
           queue_waited[q] <= queue_waited[q] + 1'b1;
         end
-        if (refused && (granted_queue == queue_t'(q)) && (refusals[q] != '1)) begin
-          refusals[q] <= refusals[q] + 1'b1;
+        if (refused && (granted_queue == queue_t'(q))) begin
+          refusal_share[q] <= refusal_share_next[q][QueueWaitWidth] ? '1 :
+              refusal_share_next[q][QueueWaitWidth-1:0];
         end
       end
     end

@@ -144,10 +144,10 @@ module utm_formal_props_sva
   assert property (@(posedge clk) disable iff (!rst_n) (queue_late == '0));
   progress_low_class :
   assert property (@(posedge clk) disable iff (!rst_n)
-      audio_shaped |-> (waited[0] <= 4'(LowClassWait)));
+      audio_shaped |-> (QueueWaitWidth'(waited[0]) <= low_class_bound));
   progress_audio :
   assert property (@(posedge clk) disable iff (!rst_n)
-      audio_shaped |-> (waited[Audio] <= 4'(AudioWait)));
+      audio_shaped |-> (QueueWaitWidth'(waited[Audio]) <= audio_bound));
 
   // Events a bounded run must reach to mean anything
   logic seen_recycle;
@@ -217,6 +217,10 @@ module utm_formal_props_sva
   cover property (@(posedge clk) disable iff (!rst_n) seen_low_wait && seen_audio_wait);
   reach_queue_bound :
   cover property (@(posedge clk) disable iff (!rst_n) (queue_at_bound != '0));
+  // No test shapes audio as narrowly as the class proof, so here the wait
+  // through a refused pop is covered with any audio shaping.
+  reach_refused_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) waited_past_refusal[0]);
 
 endmodule
 
