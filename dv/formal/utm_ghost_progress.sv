@@ -3,8 +3,9 @@ module utm_ghost_progress
   import utm_pkg::*;
   import utm_ghost_pkg::*;
 #(
-    parameter int unsigned WaitWidth  = 6,
-    parameter int unsigned CycleWidth = 10
+    parameter int unsigned WaitWidth    = 6,
+    parameter int unsigned RefusalWidth = 5,
+    parameter int unsigned CycleWidth   = 10
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -165,9 +166,7 @@ module utm_ghost_progress
   span_t quantum_upto_max[NumQueues];
   logic [RoundWidth-1:0] rounds[NumQueues];
   logic [ShareWidth-1:0] others[NumQueues];
-  queue_wait_t refusal_share[NumQueues];
-  logic [QueueWaitWidth:0] refusal_share_next[NumQueues];
-  logic [QueueWaitWidth:0] bound_sum[NumQueues];
+  logic [RefusalWidth-1:0] refusals[NumQueues];
 
   always_ff @(posedge clk) begin
     last_class   <= cls.queue_class;
@@ -196,14 +195,11 @@ module utm_ghost_progress
           queue_bounded[q] &= (cfg.queue_quantum[j] != '0);
         end
       end
-      // The refusal term is summed at each refused pop, so no multiplier sits
-      // in the proof. A bound past its width is lifted, which takes at least
-      // 170 refusals in one wait at the formal size, and thousands at the
-      // quanta of the unbounded proofs.
-      refusal_share_next[q] = {1'b0, refusal_share[q]} + (QueueWaitWidth + 1)'(others[q]);
-      bound_sum[q] = (QueueWaitWidth + 1)'(rounds[q] * others[q]) + {1'b0, refusal_share[q]};
-      queue_bound[q] = ((refusal_share[q] == '1) || bound_sum[q][QueueWaitWidth]) ? '1 :
-          bound_sum[q][QueueWaitWidth-1:0];
+      // A saturated refusal count lifts the bound, so the wait is never held
+      // to a bound it is not owed. The count saturates at 31 refusals, more
+      // than the pop outcomes of any bounded task, one a cycle after reset.
+      queue_bound[q] = (refusals[q] == '1) ? '1 :
+          QueueWaitWidth'(rounds[q] * others[q]) + QueueWaitWidth'(refusals[q] * others[q]);
     end
   end
 
@@ -213,15 +209,14 @@ module utm_ghost_progress
     for (int q = 0; q < NumQueues; q++) begin
       if (!rst_n || !steady || !qstate.nonempty[q] ||
           (pkt.valid && (pkt.desc.queue == queue_t'(q)))) begin
-        queue_waited[q]  <= '0;
-        refusal_share[q] <= '0;
+        queue_waited[q] <= '0;
+        refusals[q] <= '0;
       end else begin
         if (pkt.valid && (pkt.desc.klass == cls.queue_class[q]) && (queue_waited[q] != '1)) begin
           queue_waited[q] <= queue_waited[q] + 1'b1;
         end
-        if (refused && (granted_queue == queue_t'(q))) begin
-          refusal_share[q] <= refusal_share_next[q][QueueWaitWidth] ? '1 :
-              refusal_share_next[q][QueueWaitWidth-1:0];
+        if (refused && (granted_queue == queue_t'(q)) && (refusals[q] != '1)) begin
+          refusals[q] <= refusals[q] + 1'b1;
         end
       end
     end
