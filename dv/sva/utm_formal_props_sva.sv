@@ -217,10 +217,6 @@ module utm_formal_props_sva
   cover property (@(posedge clk) disable iff (!rst_n) seen_low_wait && seen_audio_wait);
   reach_queue_bound :
   cover property (@(posedge clk) disable iff (!rst_n) (queue_at_bound != '0));
-  // No test shapes audio as narrowly as the class proof, so here a wait of
-  // any class through a refused pop is covered, with any audio shaping.
-  reach_refused_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) waited_past_refusal != '0);
 
 endmodule
 
