@@ -6,7 +6,7 @@ reach_queue unit
 bound_queue system bound
 bound_class system bound
 reach system
-reach_refused system
+reach_class system
 
 [options]
 queue: mode prove
@@ -20,8 +20,8 @@ bound_queue: depth 31
 bound_class: depth 32
 reach: depth 30
 reach: expect fail
-reach_refused: depth 32
-reach_refused: expect fail
+reach_class: depth 32
+reach_class: expect fail
 timeout 840
 
 [engines]
@@ -31,7 +31,7 @@ reach_queue: abc bmc3
 # half the time of the default solver.
 bound: abc bmc3 -c
 reach: abc bmc3
-reach_refused: abc bmc3
+reach_class: abc bmc3
 
 [script]
 # The unit tasks run the scheduler against a free queue manager and prove the
@@ -51,7 +51,7 @@ reach_queue: chformal -assert -remove t:$check c:u_props.reach_queue_bound %d
 bound_queue: chformal -assert -remove t:$check c:u_props.progress_queue %d
 bound_class: chformal -assert -remove t:$check c:u_props.progress_low_class c:u_props.progress_audio %u %d
 reach: chformal -assert -remove t:$check c:u_props.reach_progress %d
-reach_refused: chformal -assert -remove t:$check c:u_props.reach_refused_wait %d
+reach_class: chformal -assert -remove t:$check c:u_props.reach_refused_wait %d
 # Each task must keep exactly the assertions it names
 queue: select -assert-count 1 c:u_props.progress_*
 queue: select -assert-count 7 c:u_props.lemma_*
@@ -59,7 +59,7 @@ reach_queue: select -assert-count 1 c:u_props.reach_*
 bound_queue: select -assert-count 1 c:u_props.progress_*
 bound_class: select -assert-count 2 c:u_props.progress_*
 reach: select -assert-count 1 c:u_props.reach_*
-reach_refused: select -assert-count 1 c:u_props.reach_*
+reach_class: select -assert-count 1 c:u_props.reach_*
 
 [files]
 rtl rtl
