@@ -103,6 +103,7 @@ run is named by its make target.
    R5    Debiting the port bucket a cycle late loses a       minor     Not taken. The debits stay in the outcome cycle, and   sched_unit (buckets, shaper, port_shaper), top_utilization_10g
          cycle per packet at a port burst of zero.                     the outcome only selects values formed beforehand.
    R6    A saturating ghost bound either cannot fail or      minor     The wait saturates at the value that the bound takes   make formal (progress:queue_64, progress:queue_2048,
-         fails without a fault past the saturation.                    once the refusal count saturates, at its 7th           progress:bound_queue)
-                                                                       refusal. Waits with up to 6 refusals are checked.
+         fails without a fault past the saturation.                    once the refusal count saturates, at its 31st          progress:bound_queue, progress:bound_class,
+                                                                       refusal. A bounded task reaches at most 30 in a wait,  progress:reach_class)
+                                                                       so every wait within its depth is checked.
    ====  ==================================================  ========  =====================================================  ============================================================

@@ -449,7 +449,8 @@ runs build the same testbench at the formal size.
    R3       sched_unit (``refuse``, with a strict class among the refusals)
    R4       sched_unit (``refuse_round``)
    R5       sched_unit (buckets and shapers), utilization_10g (the fix was not taken)
-   R6       ``progress_queue_64``, ``progress_queue_2048``, ``progress_bound_queue``
+   R6       ``progress_queue_64``, ``progress_queue_2048``, ``progress_bound_queue``,
+            ``progress_bound_class``, ``progress_reach_class``
    =======  ==============================================================================
 
 Results
@@ -795,10 +796,18 @@ scheduler then keeps that queue out of the decisions until a pop is accepted,
 so the other queues may be credited once while it is out. That round is what
 the refusal term pays for.
 
-The ghost's refusal count is three bits wide. Waits with up to six refusals are
-checked against their bound, and at the seventh refusal the count saturates
-and the bound is lifted for the rest of that wait. A wait through seven or
-more refusals is therefore not checked at all, which is a limit of the proof.
+The ghost's refusal count is five bits wide. At the 31st refusal of a wait it
+saturates and the bound is lifted for the rest of that wait. The count is
+cleared by the reset in the first cycle and grows by at most one a cycle, so a
+bounded task of 32 steps or fewer sees at most 30 refusals, and every wait
+within its depth is checked against its full bound. The induction of
+``progress_queue_64`` and ``progress_queue_2048`` covers waits of any length,
+and there a wait through 31 or more refusals is not checked, which is a limit
+of those two proofs. We also tried a sum of S(q) at each refusal as wide as
+the bound, which is lifted only after 170 refusals or more. It made
+``progress_queue_64`` take 92 processor seconds instead of 35 and
+``progress_queue_2048`` 244 instead of 81, with ``progress_bound_queue`` about
+the same (679), so the count was kept.
 
 ``progress_queue_64`` and ``progress_queue_2048`` prove the bound without a
 depth limit by k-induction, with every queue quantum at that value and the
@@ -828,10 +837,38 @@ not looser than the formula.
 
 ``progress_bound_queue`` checks the same queue bound with the real queue
 manager and its pop slack. It is bounded at 31 steps, because bmc3 did not
-finish the 32nd step within the limit of 840 seconds. ``progress_bound_class``
-checks, with audio shaped, that class 0 waits at most three decisions and audio
-at most one, to 32 steps. Its class waits start over in every cycle in which a
-pop slack is open, so that task checks no class wait through a refused pop.
+finish the 32nd step within the limit of 840 seconds. It now takes about 700
+processor seconds, twice the earlier figure, although nothing in its cone
+changed but the width of the refusal count, and a run of the tree before the
+change stopped at the limit under the same load. The figure may therefore owe
+much to the load, but it leaves little room under the limit on a quiet core.
+
+``progress_bound_class`` checks, with audio shaped, that class 0 waits at most
+three decisions and audio at most one, to 32 steps, each plus the refusal term
+of its class. A class wait goes on through an open pop slack and the pops it
+refuses, and ends only when the class is chosen or stops being eligible. At
+each refused pop of the class the ghost adds one decision to its refusal term
+if the class is strict and S(c) if it is not, where S(c) is the sum of
+``ceil(Q_j / 64)`` over the other classes that are not strict. At the formal
+size audio is the only other class and it is strict, so S(0) is zero and class
+0 gains one decision per refusal only when it is strict itself. No pop of audio is limited by a pop slack, because a slack limits only
+the classes below the arrival's. Audio regains a 64-byte decision every 256
+cycles of a wait, so class 0 is also owed one more decision for every 256
+cycles it waits, which no bounded task reaches. The class wait saturates at 63
+decisions and its cycle count at 1,023, far past the depth. The refusal term
+is summed in a width as wide as the queue bound, and a saturated cycle count
+or refusal term lifts the bound.
+
+``progress_reach_class`` shows that the depth of ``progress_bound_class``
+reaches such waits. It fails when, with audio shaped, class 0 is in a wait in
+which a decision of audio was counted after a refused pop of class 0. In its
+trace a pop of class 0 is refused in a pushout slack and the next decision,
+an audio packet, is counted in the same wait. This reach has no concurrent
+twin. The ghost counts class waits only while the port is unshaped and TREADY
+stays high, and a cover of such a wait of any class through a refused pop was
+hit by neither ``video_storm_share`` nor ``storm_refused_pops`` under
+Verilator. A cover point that no test hits fails ``make coverage``, and the
+whole list was not run with it, so it was left out.
 
 Proof results
 ~~~~~~~~~~~~~
@@ -842,10 +879,18 @@ under ``taskset -c 0,1``) but stopped after four minutes, because the machine
 was loaded by other jobs (load average about 40 on eight cores) and the tasks
 ran four to five times slower than on a quiet core, so the run would not have
 ended in time. The rows of ``order_rules`` and ``fit_counts`` come from their
-own make targets on the final tree under the same load. The six progress rows
-are from runs of their tasks after refused pops were counted, on a machine
-with a load average of about 23, and are also marked "final". The rows marked
-"earlier" are from the last full run, with four tasks at a time on a quiet
+own make targets on the final tree under the same load. The seven progress
+rows are from their own make targets (``make formal-progress-<task>``) after
+class waits were carried through refused pops, on a machine with a load
+average of 15 to 29, and are also marked "final". Under that load
+``progress_bound_queue`` and ``progress_bound_class`` ran past the limit of 840
+seconds of wall time, as did ``progress_bound_queue`` on the tree before the
+change, with two of its 31 steps left. Their rows therefore come from the same tasks run by
+sby with a limit of 3,000 seconds, where both passed, and give the processor
+seconds of that run. The rows of the queue tasks come from a copy of the final
+tree, and that of ``progress_bound_class`` from the tree with the summed queue
+term, whose queue logic is outside the cone of the class properties. The rows
+marked "earlier" are from the last full run, with four tasks at a time on a quiet
 machine, on the tree before the stand-in. Their harness differs from the final
 tree only by logic outside their cone (the stand-in and the fit lemmas sit
 behind defines that these tasks do not set, and the stand-in's checker feeds
@@ -901,22 +946,25 @@ processor figure, and ``fit_counts`` ended undecided after 5 seconds.
    fit_counts            Class counters within the buffer,         k-induction  none   undecided           \-         final
                          against the stand-in, with the lemmas
    fit_reach             A refusal and an admission after a run    reach        26     reached at step 25  41         earlier
-   progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                8          final
+   progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                35         final
                          quantum 64 bytes (N = 10)
-   progress_queue_2048   Queue bound with refusals, every queue    k-induction  none   pass                27         final
+   progress_queue_2048   Queue bound with refusals, every queue    k-induction  none   pass                81         final
                          quantum 2,048 bytes (N = 65)
-   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  22         final
-   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                342        final
+   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  34         final
+   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                698        final
                          queue manager
-   progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                132        final
-                         1, with the real queue manager
-   progress_reach        Waits of class 0 and of audio             reach        30     reached at step 20  15         final
+   progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                333        final
+                         1, each with its refusal term, through
+                         refused pops, with the queue manager
+   progress_reach        Waits of class 0 and of audio             reach        30     reached at step 20  24         final
+   progress_reach_class  A wait of class 0 through a refused pop,  reach        32     reached at step 19  22         final
+                         with audio shaped
    ====================  ========================================  ===========  =====  ==================  =========  ========
 
 The processor seconds of the tasks that end on their own add up to about
-1,900, with the progress rows as measured under load, and the two tasks that
+2,600, with the progress rows as measured under load, and the two tasks that
 run to their limit add about 1,800 with the minute that sby is given to stop.
-On two cores that is at least 31 minutes, above the 25 that CI can spend on formal on a two-core machine, and on eight
+On two cores that is at least 36 minutes, above the 25 that CI can spend on formal on a two-core machine, and on eight
 cores the 900 seconds of a task at its limit set the length of the run. Until
 those tasks close, ``make formal`` therefore takes about 15 minutes on eight
 quiet cores and more than half an hour on two. ``fit_start`` runs to 21 steps,
