@@ -106,8 +106,9 @@ the test list, and a run is named by its make target.
    R5    Debiting the port bucket a cycle late loses a       minor     Not taken. The debits stay in the outcome cycle, and   sched_unit (buckets, shaper, port_shaper), top_utilization_10g
          cycle per packet at a port burst of zero.                     the outcome only selects values formed beforehand.
    R6    A saturating ghost bound either cannot fail or      minor     The wait saturates at the value that the bound takes   make formal (progress:queue_64, progress:queue_2048,
-         fails without a fault past the saturation.                    once the refusal count saturates, at its 7th           progress:bound_queue)
-                                                                       refusal. Waits with up to 6 refusals are checked.
+         fails without a fault past the saturation.                    once the refusal count saturates, at its 31st          progress:bound_queue, progress:bound_class,
+                                                                       refusal. A bounded task reaches at most 30 in a wait,  progress:reach_class)
+                                                                       so every wait within its depth is checked.
    R7    The Scheduling decision row of the timing           minor     The row adds one cycle for every credit cycle in       top_refused_pop_decision (its decisions after a class
          relations gives 8 cycles from the request, but a              between, counted at the class level and at the queue   debt are skipped until its check is restored),
          class left far in debt by a long packet waits                 level of the class that would be chosen. The levels    sched_unit, sched_unit_small (a_decision_window)

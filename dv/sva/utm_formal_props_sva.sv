@@ -144,10 +144,10 @@ module utm_formal_props_sva
   assert property (@(posedge clk) disable iff (!rst_n) (queue_late == '0));
   progress_low_class :
   assert property (@(posedge clk) disable iff (!rst_n)
-      audio_shaped |-> (waited[0] <= 4'(LowClassWait)));
+      audio_shaped |-> (QueueWaitWidth'(waited[0]) <= low_class_bound));
   progress_audio :
   assert property (@(posedge clk) disable iff (!rst_n)
-      audio_shaped |-> (waited[Audio] <= 4'(AudioWait)));
+      audio_shaped |-> (QueueWaitWidth'(waited[Audio]) <= audio_bound));
 
   // Events a bounded run must reach to mean anything
   logic seen_recycle;
