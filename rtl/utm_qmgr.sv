@@ -251,7 +251,6 @@ module utm_qmgr
       stage_single_alone      <= read_pick_pop ? (pkt_count[pop_queue] == count_t'(1)) :
                                                  (pkt_count[unlink_queue] == count_t'(1));
       stage_single_after_pop <= pkt_count[unlink_queue] == count_t'(2);
-      stage_class <= cls.queue_class[pop_queue];
       stage_forward_data <= forward_data[read_pick_pop];
       stage_forward_mask <= forward_mask[read_pick_pop];
     end
@@ -268,6 +267,16 @@ module utm_qmgr
   // bits as flags, which keeps this to a short chain behind admission's.
   logic slack_high;
   logic slack_low_fits;
+
+  // The class is read in the check cycle and not at the grant. The map walk
+  // moves the last queue's class at the end of its final cycle without a guard,
+  // and a request can be taken in the next one.
+  always_comb begin
+    stage_class = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      stage_class = stage_class | ({$bits(class_t) {stage_select[q]}} & cls.queue_class[q]);
+    end
+  end
 
   assign pop_limited = !stage_unlink && cls.slack_active && (stage_class < cls.slack_class);
   assign slack_high = |cls.slack_cells[CountWidth-1:PktCellsWidth];

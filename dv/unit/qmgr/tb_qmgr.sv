@@ -1614,6 +1614,33 @@ module tb;
     settle_directed("walk guard");
   endtask
 
+  // The class of a pop moved between its grant and its check, as the map walk
+  // does to the last queue just ahead of a pushout request. The check takes the
+  // class of its own cycle both ways.
+  task automatic test_class_at_check();
+    int q = 2 % NumQueues;
+    class_t kept = queue_class[q];
+
+    for (int below = 0; below < 2; below++) begin
+      add_packet(q, len_t'(64));
+      step(2);
+      queue_class[q] = below ? class_t'(NumClasses - 1) : '0;
+      pop_now(q);
+      queue_class[q] = below ? '0 : class_t'(NumClasses - 1);
+      slack_active = 1;
+      slack_class = NumClasses - 1;
+      slack_register = 0;
+      slack_true = 0;
+      step(3);
+      slack_active = 0;
+      if (qstate.pkt_count[q] != count_t'(below ? 1 : 0))
+        fail($sformatf("pop with its class moved %0s the slack class after the grant %0s",
+                       below ? "below" : "above", below ? "was taken" : "was refused"));
+      queue_class[q] = kept;
+      settle_directed("class moved after the grant");
+    end
+  endtask
+
   // The free list refilled by splices while the prefetch drains it
   task automatic test_free_refill();
     cell_t held[$];
@@ -1922,6 +1949,7 @@ module tb;
     test_unlink_after_pop();
     test_unlink_priority();
     test_walk_guard();
+    test_class_at_check();
     count_cells("directed");
     test_free_refill();
     test_splice_fill();
