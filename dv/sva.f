@@ -9,3 +9,4 @@ sva/utm_qmgr_sva.sv
 sva/utm_regs_sva.sv
 sva/utm_sched_sva.sv
 sva/utm_stat_counter_sva.sv
+sva/utm_pop_slack_sva.sv

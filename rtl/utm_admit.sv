@@ -683,10 +683,8 @@ module utm_admit
 
   assign cls.slack_class = accept ? lookup_class : arrival_class_copy;
 
-  // The pop checked last cycle shows up only now, so we take it out at once.
-  // The select sits after the subtract to keep the class lookup off the carry chain.
-  assign cls.slack_cells = (state == Run) ? (CountWidth + 1)'(pop_below ? slack_after_pop : slack) :
-      '0;
+  // The queue manager takes out the limited pop it strobes in the same cycle
+  assign cls.slack_cells = (state == Run) ? (CountWidth + 1)'(slack) : '0;
 
   assign cls.walk_guard = walk_guard;
   assign cls.walk_queue = walk_queue;

@@ -14,8 +14,9 @@ interface utm_class_if;
   logic [NumClasses-1:0] link_hold;
 
   // Pops of classes below slack_class must fit in slack_cells while slack_active.
-  // The queue manager checks a pop in the cycle before its pop_done strobe, and
-  // slack_cells already excludes the pop strobed in the same cycle.
+  // The queue manager checks a pop in the cycle before its pop_done strobe.
+  // slack_cells excludes every limited pop strobed before this cycle, and the
+  // queue manager takes out the one it strobes in this cycle.
   logic slack_active;
   class_t slack_class;
   logic signed [CountWidth:0] slack_cells;

@@ -261,12 +261,18 @@ module utm_qmgr
   assign stage_allowed = stage_popped ? stage_allowed_after_pop : stage_allowed_alone;
   assign stage_single  = stage_popped ? stage_single_after_pop : stage_single_alone;
 
-  // Pop slack check, against the slack left after the pop strobed in this
-  // cycle. The slack arrives late from a subtract in admission, so we compare
-  // only its low bits with the packet's cells and take the sign and the high
-  // bits as flags, which keeps this to a short chain behind admission's.
-  logic slack_high;
-  logic slack_low_fits;
+  // Pop slack check. Admission's slack does not yet hold a limited pop that we
+  // took last cycle, so we take that one out here from our own copy, which
+  // keeps the check behind flops only. The slack is signed and must be
+  // sign-extended before it meets the unsigned cell counts.
+  typedef logic signed [CountWidth+1:0] slack_t;
+
+  logic       limited_popped;
+  pkt_cells_t limited_cells;
+  slack_t     slack_given;
+  slack_t     slack_spent;
+  slack_t     slack_need;
+  slack_t     slack_left;
 
   // The class is read in the check cycle and not at the grant. The map walk
   // moves the last queue's class at the end of its final cycle without a guard,
@@ -279,9 +285,24 @@ module utm_qmgr
   end
 
   assign pop_limited = !stage_unlink && cls.slack_active && (stage_class < cls.slack_class);
-  assign slack_high = |cls.slack_cells[CountWidth-1:PktCellsWidth];
-  assign slack_low_fits = cls.slack_cells[PktCellsWidth-1:0] >= stage_cells;
-  assign pop_fits = !pop_limited || (!cls.slack_cells[CountWidth] && (slack_high || slack_low_fits));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limited_popped <= 1'b0;
+    end else begin
+      limited_popped <= stage_pop_done && pop_limited;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    limited_cells <= stage_cells;
+  end
+
+  assign slack_given = slack_t'($signed(cls.slack_cells));
+  assign slack_spent = limited_popped ? slack_t'({1'b0, limited_cells}) : '0;
+  assign slack_need = slack_t'({1'b0, stage_cells});
+  assign slack_left = slack_given - slack_spent - slack_need;
+  assign pop_fits = !pop_limited || (slack_left >= 0);
   assign stage_accepted = stage_allowed && (stage_unlink ? unlink.confirm : pop_fits);
 
   assign read_desc = (ram_rd_data & ~stage_forward_mask) | (stage_forward_data & stage_forward_mask);

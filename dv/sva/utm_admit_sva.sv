@@ -22,6 +22,7 @@ module utm_admit_sva
     input class_t slack_class,
     input logic deciding,
     input logic running,
+    input sum_t slack,
     input logic early,
     input logic accept,
     input logic arrival_pushout,
@@ -240,6 +241,11 @@ module utm_admit_sva
   assert property (@(posedge clk) disable iff (!rst_n)
                    counted && pop_done |-> queue_class[pop_queue] == queue_class_q[pop_queue]);
 
+  // The pop slack of a run stays within the buffer
+  a_run_slack_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   running |-> slack >= 0 && slack <= sum_t'(NumCells));
+
   // Pause only for lossless classes
   logic [PauseWidth-1:0] pause_allowed;
 
@@ -274,6 +280,7 @@ bind utm_admit utm_admit_sva u_admit_sva (
     .slack_class    (cls.slack_class),
     .deciding       (state == Decide),
     .running        (state == Run),
+    .slack          (slack),
     .early          (early),
     .accept         (accept),
     .arrival_pushout(arrival_pushout),

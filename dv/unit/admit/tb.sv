@@ -179,6 +179,9 @@ module tb;
   int count_unconfirmed;
   int count_quiet_checks;
   int count_negative_free;
+  // Limited pop the queue manager model accepted last cycle
+  int spent_last = 0;
+  int spent_before = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -527,14 +530,18 @@ module tb;
     next_unlink_accepted = 0;
     busy_queue = -1;
     busy_unlink = 0;
+    spent_before = spent_last;
+    spent_last = 0;
     if (stage_op == StagePop) begin
       int q = stage_queue;
       busy_queue = q;
       if (queues[q].size() > 0) begin
-        if (cls.slack_active && cls.queue_class[q] < cls.slack_class &&
-            queues[q][0].cells > int'(cls.slack_cells)) begin
+        bit limited;
+        limited = cls.slack_active && cls.queue_class[q] < cls.slack_class;
+        if (limited && queues[q][0].cells > int'(cls.slack_cells) - spent_before) begin
           count_slack_refused++;
         end else begin
+          if (limited) spent_last = queues[q][0].cells;
           next_pop_done = 1;
           next_pop_packet = queues[q].pop_front();
           // Charged to the class its queue has in the stage cycle, as the queue manager does

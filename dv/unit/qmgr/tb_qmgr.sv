@@ -116,6 +116,7 @@ module tb;
   int slack_register;
   int slack_true;
   int slack_debit;
+  int slack_debit_late;
   int slack_timer;
   int hold_timer[NumClasses];
 
@@ -277,6 +278,7 @@ module tb;
     slack_register = 0;
     slack_true = 0;
     slack_debit = 0;
+    slack_debit_late = 0;
     slack_timer = 0;
     pop_checking = 0;
     unlink_checking = 0;
@@ -722,8 +724,9 @@ module tb;
 
   // Admission stand-in: holds, pop slack and its debits
   function automatic void admission_step();
-    // Debits reach the slack in the cycle of their strobe
-    slack_register -= slack_debit;
+    // Debits reach the slack in the cycle after their strobe
+    slack_register -= slack_debit_late;
+    slack_debit_late = slack_debit;
     slack_debit = 0;
     if (!agents_on) return;
     for (int k = 0; k < NumClasses; k++) begin
@@ -1641,6 +1644,55 @@ module tb;
     end
   endtask
 
+  // Limited pops of two queues in back-to-back cycles, the second checked while
+  // the first is still on its way into the slack, then a pop against a
+  // negative slack
+  task automatic test_slack_back_to_back();
+    int q1 = 1 % NumQueues;
+    int q2 = 2 % NumQueues;
+    int c1 = int'(cells_of(len_t'(128)));
+    int c2 = int'(cells_of(len_t'(192)));
+    class_t kept1 = queue_class[q1];
+    class_t kept2 = queue_class[q2];
+
+    queue_class[q1] = '0;
+    queue_class[q2] = '0;
+    for (int short_by = 0; short_by < 2; short_by++) begin
+      add_packet(q1, len_t'(128));
+      add_packet(q2, len_t'(192));
+      step(2);
+      slack_active = 1;
+      slack_class = NumClasses - 1;
+      slack_register = c1 + c2 - short_by;
+      slack_true = slack_register;
+      pop_once(q1, 1, "first of two limited pops");
+      pop_once(q2, 1, "second of two limited pops");
+      step(4);
+      slack_active = 0;
+      if (qstate.pkt_count[q1] != '0)
+        fail($sformatf("limited pop of %0d cells refused with %0d cells of slack", c1,
+                       c1 + c2 - short_by));
+      if (qstate.pkt_count[q2] != count_t'(short_by))
+        fail($sformatf("limited pop of %0d cells behind one of %0d %0s with %0d cells of slack",
+                       c2, c1, short_by ? "taken" : "refused", c1 + c2 - short_by));
+      settle_directed("back-to-back limited pops");
+    end
+
+    add_packet(q1, len_t'(64));
+    step(2);
+    slack_active = 1;
+    slack_class = NumClasses - 1;
+    slack_register = -1;
+    slack_true = -1;
+    pop_now(q1);
+    step(4);
+    slack_active = 0;
+    if (qstate.pkt_count[q1] != count_t'(1)) fail("limited pop taken against a negative slack");
+    settle_directed("negative slack");
+    queue_class[q1] = kept1;
+    queue_class[q2] = kept2;
+  endtask
+
   // The free list refilled by splices while the prefetch drains it
   task automatic test_free_refill();
     cell_t held[$];
@@ -1950,6 +2002,7 @@ module tb;
     test_unlink_priority();
     test_walk_guard();
     test_class_at_check();
+    test_slack_back_to_back();
     count_cells("directed");
     test_free_refill();
     test_splice_fill();
