@@ -486,6 +486,25 @@ module utm_qmgr
   assign read_at_oldest[0] = unlink.valid && tail_at_oldest[unlink_queue];
   assign read_at_oldest[1] = pop.valid && head_at_oldest[pop_queue];
 
+  // Forwarding to the unlink's read. Pushout's queue comes late, so every
+  // queue's tail is compared with each pending write from flops, and the
+  // queue picks the flags.
+  cell_t slot_addr[WriteDepth];
+  logic [WriteDepth-1:0] read_hit[2];
+  logic [WriteDepth-1:0] tail_hit[NumQueues];
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      for (int slot = 0; slot < WriteDepth; slot++) begin
+        tail_hit[q][slot] = tail[q] == slot_addr[slot];
+      end
+    end
+    read_hit[0] = tail_hit[unlink_queue];
+    for (int slot = 0; slot < WriteDepth; slot++) begin
+      read_hit[1][slot] = candidate_addr[1] == slot_addr[slot];
+    end
+  end
+
   // Descriptor storage. Pending writes are forwarded to the reads, so every
   // operation sees the lists as the previous one left them.
   utm_qmgr_wbuf #(
@@ -500,8 +519,9 @@ module utm_qmgr
       .push_data     (write_data),
       .push_mask     (write_mask),
       .room_for_two  (write_room),
+      .slot_addr     (slot_addr),
+      .read_hit      (read_hit),
       .read_at_oldest(read_at_oldest),
-      .read_addr     (candidate_addr),
       .oldest_addr   (oldest_addr),
       .forward_data  (forward_data),
       .forward_mask  (forward_mask),

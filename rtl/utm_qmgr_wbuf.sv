@@ -14,10 +14,11 @@ module utm_qmgr_wbuf #(
     input  logic [    Width-1:0] push_mask   [2],
     output logic                 room_for_two,
 
-    // Two candidate reads, either of which may be issued this cycle, and
-    // whether each would read the cell of the oldest entry
+    // Two candidate reads, either of which may be issued this cycle, the
+    // entries each would read and whether it would read the oldest one
+    output logic [AddrWidth-1:0] slot_addr     [Depth],
+    input  logic [    Depth-1:0] read_hit      [2],
     input  logic [          1:0] read_at_oldest,
-    input  logic [AddrWidth-1:0] read_addr     [2],
     output logic [AddrWidth-1:0] oldest_addr,
     output logic [    Width-1:0] forward_data  [2],
     output logic [    Width-1:0] forward_mask  [2],
@@ -58,6 +59,7 @@ module utm_qmgr_wbuf #(
   // return undefined data. Forwarding covers the read meanwhile. We hold it
   // for either requested read, whichever is granted, to keep the grant off
   // the write port.
+  assign slot_addr = entry_addr;
   assign oldest_addr = entry_addr[read_ptr];
   assign drain = (count != '0) && !(|read_at_oldest);
 
@@ -110,7 +112,8 @@ module utm_qmgr_wbuf #(
     end
   end
 
-  // Merge pending writes, oldest first
+  // Merge pending writes, oldest first. The reader compares the addresses,
+  // slot by slot, so that it can compare ahead of a late read address.
   for (genvar port = 0; port < 2; port++) begin : g_forward
     always_comb begin
       forward_data[port] = '0;
@@ -118,7 +121,7 @@ module utm_qmgr_wbuf #(
       for (int age = 0; age < Depth; age++) begin
         logic [PtrWidth-1:0] slot;
         slot = read_ptr + PtrWidth'(age);
-        if (entry_valid[age] && (entry_addr[slot] == read_addr[port])) begin
+        if (entry_valid[age] && read_hit[port][slot]) begin
           forward_data[port] = (forward_data[port] & ~entry_mask[slot]) |
               (entry_data[slot] & entry_mask[slot]);
           forward_mask[port] = forward_mask[port] | entry_mask[slot];
