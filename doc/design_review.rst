@@ -15,7 +15,10 @@ pipelined so that it routes at full size, which adds three cycles of read
 latency in dequeue. That change was read the same way from its proposal, and
 no fault was shown. The scheduler change that counts refused pops in the
 progress bound, and keeps the pop outcome off the adders of the deficits and
-buckets, was read the same way before its RTL and added R1 to R6. The table
+buckets, was read the same way before its RTL and added R1 to R6. The change
+that lets the queue manager take its own limited pop out of the pop slack (T1)
+was read the same way before its RTL. No fault was shown in it, but the reading
+found F1, a fault of the tree before it, and the gaps G1 to G5. The table
 keeps each case, the fix that went into the plan and the specification, and
 the test or run that covers it. Test names are those of the test list, and a
 run is named by its make target.
@@ -105,4 +108,28 @@ run is named by its make target.
    R6    A saturating ghost bound either cannot fail or      minor     The wait saturates at the value that the bound takes   make formal (progress:queue_64, progress:queue_2048,
          fails without a fault past the saturation.                    once the refusal count saturates, at its 7th           progress:bound_queue)
                                                                        refusal. Waits with up to 6 refusals are checked.
+   T1    No fault shown in the change that lets the queue    none      Built as read. The queue manager sign-extends the      qmgr_unit, qmgr_unit_small (back-to-back limited pops with a
+         manager take its own limited pop of the last cycle            slack before it takes out its own pop and the pop      slack of c1 + c2 and c1 + c2 - 1, a negative slack),
+         out of the pop slack, while admission publishes               being checked.                                         admit_unit, top_pop_at_pushout, top_storm_egress
+         its slack register alone.
+   F1    A pop of the last queue granted in the walk's last  serious   The queue manager takes the class of a pop for the     qmgr_unit, qmgr_unit_small (a queue's class moved between
+         cycle is checked against the class it had at the              slack check in its descriptor cycle, where the walk's  the grant and the check, both ways), top_commit_settle_pop
+         grant, while a pushout request taken in the next              last move is already seen. No cycle at the ports
+         cycle sees the new class. The pop slips past the              changes.
+         zero slack of the decision, and the run starts a
+         cell short and never ends.
+   G1    Admission could keep taking out the strobed pop as  minor     A bound checker asserts that a limited pop in a run    utm_pop_slack_sva in every top-level test; see the test plan
+         well, so pops that fit are refused, and no planned            is taken exactly when its cells fit admission's slack  for the control run
+         check would fail.                                             less the pop strobed in the same cycle.
+   G2    The fit proofs assert only admission's outcomes     minor     Not done in the proofs. Both checks are bound          not covered by a proof
+         and read neither the slack range nor the accept               checkers in simulation (utm_admit_sva,
+         rule.                                                         utm_pop_slack_sva).
+   G3    No cover point shows the queue manager's own term   minor     Two cover points: a pop refused only because of the    utm_pop_slack_sva (c_own_pop_refuses, c_own_pop_exact)
+         deciding an outcome.                                          limited pop of the cycle before, and a pop that fits
+                                                                       exactly.
+   G4    The hazard list missed the step from the walk's     minor     Fixed with F1. The admission testbench's model         as F1
+         last cycle to a request, which is F1.                         already takes the class of the descriptor cycle, as
+                                                                       the queue manager now does.
+   G5    Mutant rows of the queue manager moved with the     minor     Rows 28 and 36 moved to their new lines and are still  make mutants (rows 28 and 36, the simulator only)
+         change.                                                       killed.
    ====  ==================================================  ========  =====================================================  ============================================================

@@ -404,7 +404,10 @@ runs build the same testbench at the formal size.
    qmgr_unit             The buffer and queue managers: a link beside a pop, unlink  every outcome in issue order
                          races, reads of descriptors still in the write buffer,      against the model, every cell free
                          evictions behind a link, unconfirmed unlinks, an unlink     or in one queued packet after each
-                         behind a pop, the walk guard, the free list refilled by     phase
+                         behind a pop, the walk guard, a queue's class moved         phase
+                         between a pop's grant and its check, limited pops of two
+                         queues back to back with a slack of exactly both and one
+                         cell less, a negative slack, the free list refilled by
                          splices, every splice queue filled, five mixes of random
                          traffic, a reset in traffic
    qmgr_unit_small       The same at the formal size                                 as above
@@ -450,6 +453,11 @@ runs build the same testbench at the formal size.
    R4       sched_unit (``refuse_round``)
    R5       sched_unit (buckets and shapers), utilization_10g (the fix was not taken)
    R6       ``progress_queue_64``, ``progress_queue_2048``, ``progress_bound_queue``
+   T1       qmgr_unit, qmgr_unit_small (limited pops back to back, a negative slack),
+            pop_at_pushout, storm_egress, and the pop slack checker (a limited pop in a
+            run is taken exactly when it fits)
+   F1       qmgr_unit, qmgr_unit_small (a class moved between a pop's grant and its
+            check), commit_settle_pop
    =======  ==============================================================================
 
 Results
