@@ -96,8 +96,10 @@ module utm_qmgr
   logic       [NumQueues-1:0] stage_select;
   cell_t                      stage_first;
   len_t                       stage_length;
-  desc_t                      stage_forward_data;
-  desc_t                      stage_forward_mask;
+  desc_t                      stage_forward_data      [        2];
+  desc_t                      stage_forward_mask      [        2];
+  desc_t                      forward_pick_data;
+  desc_t                      forward_pick_mask;
   desc_t                      read_desc;
   pkt_cells_t                 stage_cells;
   logic                       stage_pop_done;
@@ -251,8 +253,10 @@ module utm_qmgr
       stage_single_alone      <= read_pick_pop ? (pkt_count[pop_queue] == count_t'(1)) :
                                                  (pkt_count[unlink_queue] == count_t'(1));
       stage_single_after_pop <= pkt_count[unlink_queue] == count_t'(2);
-      stage_forward_data <= forward_data[read_pick_pop];
-      stage_forward_mask <= forward_mask[read_pick_pop];
+      stage_forward_data[0] <= forward_data[0];
+      stage_forward_data[1] <= forward_data[1];
+      stage_forward_mask[0] <= forward_mask[0];
+      stage_forward_mask[1] <= forward_mask[1];
     end
   end
 
@@ -305,7 +309,10 @@ module utm_qmgr
   assign pop_fits = !pop_limited || (slack_left >= 0);
   assign stage_accepted = stage_allowed && (stage_unlink ? unlink.confirm : pop_fits);
 
-  assign read_desc = (ram_rd_data & ~stage_forward_mask) | (stage_forward_data & stage_forward_mask);
+  // Both candidates' forwarding is kept, so the late pick of the read stays off it
+  assign forward_pick_data = stage_unlink ? stage_forward_data[0] : stage_forward_data[1];
+  assign forward_pick_mask = stage_unlink ? stage_forward_mask[0] : stage_forward_mask[1];
+  assign read_desc = (ram_rd_data & ~forward_pick_mask) | (forward_pick_data & forward_pick_mask);
   // Each outcome takes only its own check, so the late pop check never
   // reaches the registers that only an unlink changes
   assign stage_pop_done = stage_valid && !stage_unlink && stage_allowed && pop_fits;
