@@ -17,11 +17,11 @@ module utm_qmgr_wbuf #(
     // Two candidate reads, either of which may be issued this cycle, the
     // entries each would read and whether it would read the oldest one
     output logic [AddrWidth-1:0] slot_addr     [Depth],
-    input  logic [    Depth-1:0] read_hit      [2],
+    input  logic [    Depth-1:0] read_hit      [    2],
     input  logic [          1:0] read_at_oldest,
     output logic [AddrWidth-1:0] oldest_addr,
-    output logic [    Width-1:0] forward_data  [2],
-    output logic [    Width-1:0] forward_mask  [2],
+    output logic [    Width-1:0] forward_data  [    2],
+    output logic [    Width-1:0] forward_mask  [    2],
 
     // RAM write port
     output logic                 ram_wr_en,

@@ -2,20 +2,20 @@
 module utm_pop_slack_sva
   import utm_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       running,
-    input sum_t       slack,
-    input logic       pop_below,
-    input pkt_cells_t pop_cells,
-    input logic       stage_valid,
-    input logic       stage_unlink,
-    input logic       stage_allowed,
-    input logic       pop_limited,
-    input pkt_cells_t stage_cells,
-    input logic       stage_pop_done,
-    input logic       limited_popped,
-    input pkt_cells_t limited_cells,
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         running,
+    input sum_t                         slack,
+    input logic                         pop_below,
+    input pkt_cells_t                   pop_cells,
+    input logic                         stage_valid,
+    input logic                         stage_unlink,
+    input logic                         stage_allowed,
+    input logic                         pop_limited,
+    input pkt_cells_t                   stage_cells,
+    input logic                         stage_pop_done,
+    input logic                         limited_popped,
+    input pkt_cells_t                   limited_cells,
     input logic signed [CountWidth+1:0] slack_left
 );
 

@@ -1637,8 +1637,11 @@ module tb;
       step(3);
       slack_active = 0;
       if (qstate.pkt_count[q] != count_t'(below ? 1 : 0))
-        fail($sformatf("pop with its class moved %0s the slack class after the grant %0s",
-                       below ? "below" : "above", below ? "was taken" : "was refused"));
+        fail($sformatf(
+             "pop with its class moved %0s the slack class after the grant %0s",
+             below ? "below" : "above",
+             below ? "was taken" : "was refused"
+             ));
       queue_class[q] = kept;
       settle_directed("class moved after the grant");
     end
@@ -1670,11 +1673,16 @@ module tb;
       step(4);
       slack_active = 0;
       if (qstate.pkt_count[q1] != '0)
-        fail($sformatf("limited pop of %0d cells refused with %0d cells of slack", c1,
-                       c1 + c2 - short_by));
+        fail($sformatf(
+             "limited pop of %0d cells refused with %0d cells of slack", c1, c1 + c2 - short_by));
       if (qstate.pkt_count[q2] != count_t'(short_by))
-        fail($sformatf("limited pop of %0d cells behind one of %0d %0s with %0d cells of slack",
-                       c2, c1, short_by ? "taken" : "refused", c1 + c2 - short_by));
+        fail($sformatf(
+             "limited pop of %0d cells behind one of %0d %0s with %0d cells of slack",
+             c2,
+             c1,
+             short_by ? "taken" : "refused",
+             c1 + c2 - short_by
+             ));
       settle_directed("back-to-back limited pops");
     end
 
