@@ -118,15 +118,16 @@ run is named by its make target.
          cycle sees the new class. The pop slips past the              changes.
          zero slack of the decision, and the run starts a
          cell short and never ends.
-   G1    Admission could keep taking out the strobed pop as  minor     A bound checker asserts that a limited pop in a run    utm_pop_slack_sva in every top-level test; see the test plan
-         well, so pops that fit are refused, and no planned            is taken exactly when its cells fit admission's slack  for the control run
-         check would fail.                                             less the pop strobed in the same cycle.
+   G1    Admission could keep taking out the strobed pop as  minor     A bound checker asserts that a limited pop in a run    utm_pop_slack_sva in every top-level test, which no top-
+         well, so pops that fit are refused, and no planned            is taken exactly when its cells fit admission's slack  level test can reach: the scheduler asks for a pop only
+         check would fail.                                             less the pop strobed in the same cycle.                after the outcome of the last one, and the leftover subtract
+                                                                                                                              passed top_storm_egress and top_video_storm. Not covered.
    G2    The fit proofs assert only admission's outcomes     minor     Not done in the proofs. Both checks are bound          not covered by a proof
          and read neither the slack range nor the accept               checkers in simulation (utm_admit_sva,
          rule.                                                         utm_pop_slack_sva).
-   G3    No cover point shows the queue manager's own term   minor     Two cover points: a pop refused only because of the    utm_pop_slack_sva (c_own_pop_refuses, c_own_pop_exact)
-         deciding an outcome.                                          limited pop of the cycle before, and a pop that fits
-                                                                       exactly.
+   G3    No cover point shows the queue manager's own term   minor     Two cover points: a pop refused only because of the    utm_pop_slack_sva (c_own_pop_refuses, c_own_pop_exact),
+         deciding an outcome.                                          limited pop of the cycle before, and a pop that fits   which the top level cannot reach for the same reason.
+                                                                       exactly.                                               qmgr_unit meets both cases with its back-to-back pops.
    G4    The hazard list missed the step from the walk's     minor     Fixed with F1. The admission testbench's model         as F1
          last cycle to a request, which is F1.                         already takes the class of the descriptor cycle, as
                                                                        the queue manager now does.
