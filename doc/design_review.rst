@@ -118,10 +118,11 @@ run is named by its make target.
          cycle sees the new class. The pop slips past the              changes.
          zero slack of the decision, and the run starts a
          cell short and never ends.
-   G1    Admission could keep taking out the strobed pop as  minor     A bound checker asserts that a limited pop in a run    utm_pop_slack_sva in every top-level test, which no top-
-         well, so pops that fit are refused, and no planned            is taken exactly when its cells fit admission's slack  level test can reach: the scheduler asks for a pop only
-         check would fail.                                             less the pop strobed in the same cycle.                after the outcome of the last one, and the leftover subtract
-                                                                                                                              passed top_storm_egress and top_video_storm. Not covered.
+   G1    Admission could keep taking out the strobed pop as  minor     A bound checker asserts that a limited pop in a run    Not covered in the design. The scheduler asks for a pop only
+         well, so pops that fit are refused, and no planned            is taken exactly when its cells fit admission's slack  after the outcome of the last one, so no top-level test
+         check would fail.                                             less the pop strobed in the same cycle.                meets the case, and the leftover subtract passed
+                                                                                                                              top_storm_egress and top_video_storm. qmgr_unit fails when
+                                                                                                                              its admission stand-in subtracts twice.
    G2    The fit proofs assert only admission's outcomes     minor     Not done in the proofs. Both checks are bound          not covered by a proof
          and read neither the slack range nor the accept               checkers in simulation (utm_admit_sva,
          rule.                                                         utm_pop_slack_sva).
