@@ -132,6 +132,7 @@ run is named by its make target.
    G4    The hazard list missed the step from the walk's     minor     Fixed with F1. The admission testbench's model         as F1
          last cycle to a request, which is F1.                         already takes the class of the descriptor cycle, as
                                                                        the queue manager now does.
-   G5    Mutant rows of the queue manager moved with the     minor     Rows 28 and 36 moved to their new lines and are still  make mutants (rows 28 and 36, the simulator only)
-         change.                                                       killed.
+   G5    Mutant rows of the queue manager moved with the     minor     Rows 27, 28, 35 and 36 moved to their new lines. 28,   the four rows, run alone with the simulator (run.py --ids)
+         change.                                                       35 and 36 are still killed and 27 is still proved
+                                                                       equivalent.
    ====  ==================================================  ========  =====================================================  ============================================================
