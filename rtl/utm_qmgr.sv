@@ -96,8 +96,10 @@ module utm_qmgr
   logic       [NumQueues-1:0] stage_select;
   cell_t                      stage_first;
   len_t                       stage_length;
-  desc_t                      stage_forward_data;
-  desc_t                      stage_forward_mask;
+  desc_t                      stage_forward_data      [        2];
+  desc_t                      stage_forward_mask      [        2];
+  desc_t                      forward_pick_data;
+  desc_t                      forward_pick_mask;
   desc_t                      read_desc;
   pkt_cells_t                 stage_cells;
   logic                       stage_pop_done;
@@ -251,9 +253,10 @@ module utm_qmgr
       stage_single_alone      <= read_pick_pop ? (pkt_count[pop_queue] == count_t'(1)) :
                                                  (pkt_count[unlink_queue] == count_t'(1));
       stage_single_after_pop <= pkt_count[unlink_queue] == count_t'(2);
-      stage_class <= cls.queue_class[pop_queue];
-      stage_forward_data <= forward_data[read_pick_pop];
-      stage_forward_mask <= forward_mask[read_pick_pop];
+      stage_forward_data[0] <= forward_data[0];
+      stage_forward_data[1] <= forward_data[1];
+      stage_forward_mask[0] <= forward_mask[0];
+      stage_forward_mask[1] <= forward_mask[1];
     end
   end
 
@@ -262,20 +265,54 @@ module utm_qmgr
   assign stage_allowed = stage_popped ? stage_allowed_after_pop : stage_allowed_alone;
   assign stage_single  = stage_popped ? stage_single_after_pop : stage_single_alone;
 
-  // Pop slack check, against the slack left after the pop strobed in this
-  // cycle. The slack arrives late from a subtract in admission, so we compare
-  // only its low bits with the packet's cells and take the sign and the high
-  // bits as flags, which keeps this to a short chain behind admission's.
-  logic slack_high;
-  logic slack_low_fits;
+  // Pop slack check. Admission's slack does not yet hold a limited pop that we
+  // took last cycle, so we take that one out here from our own copy, which
+  // keeps the check behind flops only. The slack is signed and must be
+  // sign-extended before it meets the unsigned cell counts.
+  typedef logic signed [CountWidth+1:0] slack_t;
+
+  logic       limited_popped;
+  pkt_cells_t limited_cells;
+  slack_t     slack_given;
+  slack_t     slack_spent;
+  slack_t     slack_need;
+  slack_t     slack_left;
+
+  // The class is read in the check cycle and not at the grant. The map walk
+  // moves the last queue's class at the end of its final cycle without a guard,
+  // and a request can be taken in the next one.
+  always_comb begin
+    stage_class = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      stage_class = stage_class | ({$bits(class_t) {stage_select[q]}} & cls.queue_class[q]);
+    end
+  end
 
   assign pop_limited = !stage_unlink && cls.slack_active && (stage_class < cls.slack_class);
-  assign slack_high = |cls.slack_cells[CountWidth-1:PktCellsWidth];
-  assign slack_low_fits = cls.slack_cells[PktCellsWidth-1:0] >= stage_cells;
-  assign pop_fits = !pop_limited || (!cls.slack_cells[CountWidth] && (slack_high || slack_low_fits));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limited_popped <= 1'b0;
+    end else begin
+      limited_popped <= stage_pop_done && pop_limited;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    limited_cells <= stage_cells;
+  end
+
+  assign slack_given = slack_t'($signed(cls.slack_cells));
+  assign slack_spent = limited_popped ? slack_t'({1'b0, limited_cells}) : '0;
+  assign slack_need = slack_t'({1'b0, stage_cells});
+  assign slack_left = slack_given - slack_spent - slack_need;
+  assign pop_fits = !pop_limited || (slack_left >= 0);
   assign stage_accepted = stage_allowed && (stage_unlink ? unlink.confirm : pop_fits);
 
-  assign read_desc = (ram_rd_data & ~stage_forward_mask) | (stage_forward_data & stage_forward_mask);
+  // Both candidates' forwarding is kept, so the late pick of the read stays off it
+  assign forward_pick_data = stage_unlink ? stage_forward_data[0] : stage_forward_data[1];
+  assign forward_pick_mask = stage_unlink ? stage_forward_mask[0] : stage_forward_mask[1];
+  assign read_desc = (ram_rd_data & ~forward_pick_mask) | (forward_pick_data & forward_pick_mask);
   // Each outcome takes only its own check, so the late pop check never
   // reaches the registers that only an unlink changes
   assign stage_pop_done = stage_valid && !stage_unlink && stage_allowed && pop_fits;
@@ -456,6 +493,25 @@ module utm_qmgr
   assign read_at_oldest[0] = unlink.valid && tail_at_oldest[unlink_queue];
   assign read_at_oldest[1] = pop.valid && head_at_oldest[pop_queue];
 
+  // Forwarding to the unlink's read. Pushout's queue comes late, so every
+  // queue's tail is compared with each pending write from flops, and the
+  // queue picks the flags.
+  cell_t slot_addr[WriteDepth];
+  logic [WriteDepth-1:0] read_hit[2];
+  logic [WriteDepth-1:0] tail_hit[NumQueues];
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      for (int slot = 0; slot < WriteDepth; slot++) begin
+        tail_hit[q][slot] = tail[q] == slot_addr[slot];
+      end
+    end
+    read_hit[0] = tail_hit[unlink_queue];
+    for (int slot = 0; slot < WriteDepth; slot++) begin
+      read_hit[1][slot] = candidate_addr[1] == slot_addr[slot];
+    end
+  end
+
   // Descriptor storage. Pending writes are forwarded to the reads, so every
   // operation sees the lists as the previous one left them.
   utm_qmgr_wbuf #(
@@ -470,8 +526,9 @@ module utm_qmgr
       .push_data     (write_data),
       .push_mask     (write_mask),
       .room_for_two  (write_room),
+      .slot_addr     (slot_addr),
+      .read_hit      (read_hit),
       .read_at_oldest(read_at_oldest),
-      .read_addr     (candidate_addr),
       .oldest_addr   (oldest_addr),
       .forward_data  (forward_data),
       .forward_mask  (forward_mask),
