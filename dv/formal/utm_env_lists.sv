@@ -20,9 +20,7 @@ module utm_env_lists
 
   // A queue is its packet and cell counts and its head and tail packets. The
   // packets between them are not kept. A removal that leaves two or more
-  // packets names any new end packet that the counts still allow.
-  typedef logic [CountWidth+2:0] span_t;
-
+  // packets names any new end packet that the shape of the queue still allows.
   count_t count[NumQueues];
   count_t cells[NumQueues];
   cell_t head_first[NumQueues];
@@ -30,49 +28,75 @@ module utm_env_lists
   cell_t tail_first[NumQueues];
   len_t tail_length[NumQueues];
 
-  // Descriptor cycle of a pop or an unlink taken in the cycle before
   logic stage_valid;
   logic stage_unlink;
   queue_t stage_queue;
   class_t stage_class;
   cell_t stage_victim;
   logic stage_allowed;
-  logic stage_limited;
-  logic stage_fits;
   logic stage_accepted;
-  logic busy;
   pkt_cells_t stage_cells;
-
   logic link_eligible;
   logic pop_eligible;
   logic unlink_eligible;
+  count_t next_count[NumQueues];
+  count_t next_cells[NumQueues];
+  logic [NumQueues-1:0] head_known;
+  cell_t next_head[NumQueues];
+  len_t next_head_length[NumQueues];
+  logic [NumQueues-1:0] tail_known;
+  cell_t next_tail[NumQueues];
+  len_t next_tail_length[NumQueues];
+  logic [NumQueues-1:0] shape_ok;
+  logic next_pop_done;
+  logic next_popped;
+  logic next_unlink_done;
+  logic next_unlinked;
+  class_t next_class;
+  cell_t out_first;
+  len_t out_length;
+
+  utm_qmgr_rules u_rules (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .qlink           (qlink),
+      .pop             (pop),
+      .unlink          (unlink),
+      .cls             (cls),
+      .qstate          (qstate),
+      .link_eligible   (link_eligible),
+      .pop_eligible    (pop_eligible),
+      .unlink_eligible (unlink_eligible),
+      .stage_valid     (stage_valid),
+      .stage_unlink    (stage_unlink),
+      .stage_queue     (stage_queue),
+      .stage_class     (stage_class),
+      .stage_victim    (stage_victim),
+      .stage_allowed   (stage_allowed),
+      .stage_accepted  (stage_accepted),
+      .stage_cells     (stage_cells),
+      .next_count      (next_count),
+      .next_cells      (next_cells),
+      .head_known      (head_known),
+      .next_head       (next_head),
+      .next_head_length(next_head_length),
+      .tail_known      (tail_known),
+      .next_tail       (next_tail),
+      .next_tail_length(next_tail_length),
+      .shape_ok        (shape_ok),
+      .next_pop_done   (next_pop_done),
+      .next_popped     (next_popped),
+      .next_unlink_done(next_unlink_done),
+      .next_unlinked   (next_unlinked),
+      .next_class      (next_class),
+      .next_first      (out_first),
+      .next_length     (out_length)
+  );
+
+  // Grant among the eligible requests, an unlink first
   logic link_go;
   logic pop_go;
   logic unlink_go;
-  logic pop_guarded;
-
-  // The stage is judged on the queue as every earlier operation left it
-  assign stage_allowed = (count[stage_queue] != '0) &&
-      (!stage_unlink || (tail_first[stage_queue] == stage_victim));
-  assign stage_limited = !stage_unlink && cls.slack_active && (stage_class < cls.slack_class);
-  assign stage_cells = stage_unlink ? cells_of(
-      tail_length[stage_queue]
-  ) : cells_of(
-      head_length[stage_queue]
-  );
-  assign stage_fits = !stage_limited || (cls.slack_cells >= $signed({1'b0, count_t'(stage_cells)}));
-  assign stage_accepted = stage_valid && stage_allowed &&
-      (stage_unlink ? unlink.confirm : stage_fits);
-  assign busy = stage_valid && stage_allowed && (!stage_unlink || unlink.confirm);
-
-  // One operation a cycle, none on a queue that its descriptor cycle may shrink.
-  // An unlink waits only for an unlink of its queue in its descriptor cycle.
-  assign pop_guarded = cls.walk_guard &&
-      ((pop.queue == cls.walk_queue) || (pop.queue == cls.walk_queue + 1'b1));
-  assign link_eligible = qlink.valid && !cls.link_hold[cls.queue_class[qlink.queue]] &&
-      !(busy && (stage_queue == qlink.queue));
-  assign pop_eligible = pop.valid && !pop_guarded && !(busy && (stage_queue == pop.queue));
-  assign unlink_eligible = unlink.valid && !(busy && stage_unlink && (stage_queue == unlink.queue));
 
   assign unlink_go = rst_n && unlink_eligible;
   assign pop_go = rst_n && pop_eligible && take_pop && !unlink_go;
@@ -82,89 +106,32 @@ module utm_env_lists
   assign pop.ready = pop_go;
   assign unlink.ready = unlink_go;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_valid <= 1'b0;
-    end else begin
-      stage_valid <= pop_go || unlink_go;
-    end
-    if (pop_go || unlink_go) begin
-      stage_unlink <= unlink_go;
-      stage_queue  <= unlink_go ? unlink.queue : pop.queue;
-      stage_class  <= cls.queue_class[pop.queue];
-      stage_victim <= unlink.victim;
-    end
-  end
+  // Queue registers, with a free end packet where the rules leave it unknown
+  logic [NumQueues-1:0] chose;
 
-  // New end packets after a removal, within what the counts allow: every
-  // packet holds one to MaxPktCells cells
-  count_t left_count;
-  count_t left_cells;
-  span_t  low;
-  span_t  high;
-
-  assign left_count = count[stage_queue] - 1'b1;
-  assign left_cells = cells[stage_queue] - count_t'(stage_cells);
-
-  always_comb begin
-    span_t kept_cells;
-    kept_cells = stage_unlink ? span_t'(cells_of(head_length[stage_queue])) :
-        span_t'(cells_of(tail_length[stage_queue]));
-    low = span_t'(left_count) - span_t'(2) + kept_cells;
-    high = span_t'(MaxPktCells) * (span_t'(left_count) - span_t'(2)) + kept_cells;
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      assume ((next_length >= len_t'(MinLenBytes)) && (next_length <= len_t'(MaxLenBytes)));
-      assume ((prev_length >= len_t'(MinLenBytes)) && (prev_length <= len_t'(MaxLenBytes)));
-      if (stage_accepted && (left_count > count_t'(1))) begin
-        if (stage_unlink) begin
-          assume ((low + span_t'(cells_of(prev_length)) <= span_t'(left_cells)) &&
-                  (span_t'(left_cells) <= high + span_t'(cells_of(prev_length))));
-        end else begin
-          assume ((low + span_t'(cells_of(next_length)) <= span_t'(left_cells)) &&
-                  (span_t'(left_cells) <= high + span_t'(cells_of(next_length))));
-        end
-      end
-    end
-  end
-
-  // Queue registers. A link never meets a removal on its own queue.
   always_ff @(posedge clk) begin
     for (int q = 0; q < NumQueues; q++) begin
       if (!rst_n) begin
         count[q] <= '0;
         cells[q] <= '0;
-      end else if (link_go && (qlink.queue == queue_t'(q))) begin
-        count[q] <= count[q] + 1'b1;
-        cells[q] <= cells[q] + count_t'(cells_of(qlink.length));
-        tail_first[q] <= qlink.first;
-        tail_length[q] <= qlink.length;
-        if (count[q] == '0) begin
-          head_first[q]  <= qlink.first;
-          head_length[q] <= qlink.length;
-        end
-      end else if (stage_accepted && (stage_queue == queue_t'(q))) begin
-        count[q] <= left_count;
-        cells[q] <= left_cells;
-        if (stage_unlink) begin
-          if (left_count == count_t'(1)) begin
-            tail_first[q]  <= head_first[q];
-            tail_length[q] <= head_length[q];
-          end else begin
-            tail_first[q]  <= prev_first;
-            tail_length[q] <= prev_length;
-          end
-        end else begin
-          if (left_count == count_t'(1)) begin
-            head_first[q]  <= tail_first[q];
-            head_length[q] <= tail_length[q];
-          end else begin
-            head_first[q]  <= next_first;
-            head_length[q] <= next_length;
-          end
-        end
+        chose[q] <= 1'b0;
+      end else begin
+        count[q] <= next_count[q];
+        cells[q] <= next_cells[q];
+        chose[q] <= !head_known[q] || !tail_known[q];
+      end
+      head_first[q]  <= head_known[q] ? next_head[q] : next_first;
+      head_length[q] <= head_known[q] ? next_head_length[q] : next_length;
+      tail_first[q]  <= tail_known[q] ? next_tail[q] : prev_first;
+      tail_length[q] <= tail_known[q] ? next_tail_length[q] : prev_length;
+    end
+  end
+
+  // A free end packet keeps the shape that the checker proves
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      if (rst_n && chose[q]) begin
+        assume (shape_ok[q]);
       end
     end
   end
@@ -181,14 +148,14 @@ module utm_env_lists
       qstate.pop_done    <= 1'b0;
       qstate.unlink_done <= 1'b0;
     end else begin
-      pop.done           <= stage_valid && !stage_unlink;
+      pop.done           <= next_pop_done;
       pop.accepted       <= stage_accepted;
-      unlink.done        <= stage_valid && stage_unlink;
-      unlink.accepted    <= stage_accepted && stage_unlink;
-      pkt.valid          <= stage_accepted && !stage_unlink;
+      unlink.done        <= next_unlink_done;
+      unlink.accepted    <= next_unlinked;
+      pkt.valid          <= next_popped;
       qstate.link_done   <= link_go;
-      qstate.pop_done    <= stage_accepted && !stage_unlink;
-      qstate.unlink_done <= stage_accepted && stage_unlink;
+      qstate.pop_done    <= next_popped;
+      qstate.unlink_done <= next_unlinked;
     end
   end
 
@@ -197,23 +164,23 @@ module utm_env_lists
       qstate.link_queue <= qlink.queue;
       qstate.link_cells <= cells_of(qlink.length);
     end
-    if (stage_accepted && !stage_unlink) begin
+    if (next_popped) begin
       pkt.desc <= '{
-          first: head_first[stage_queue],
-          last: head_first[stage_queue],
-          length: head_length[stage_queue],
+          first: out_first,
+          last: out_first,
+          length: out_length,
           queue: stage_queue,
-          klass: cls.queue_class[stage_queue]
+          klass: next_class
       };
       qstate.pop_queue <= stage_queue;
       qstate.pop_cells <= stage_cells;
     end
-    if (stage_accepted && stage_unlink) begin
+    if (next_unlinked) begin
       qstate.unlink_queue  <= stage_queue;
       qstate.unlink_cells  <= stage_cells;
-      unlink.victim_first  <= tail_first[stage_queue];
-      unlink.victim_last   <= tail_first[stage_queue];
-      unlink.victim_length <= tail_length[stage_queue];
+      unlink.victim_first  <= out_first;
+      unlink.victim_last   <= out_first;
+      unlink.victim_length <= out_length;
     end
   end
 

@@ -11,6 +11,7 @@ utm_env_deq.sv
 utm_env_ingress.sv
 utm_env_writer.sv
 utm_env_qmgr.sv
+utm_qmgr_rules.sv
 utm_env_lists.sv
 +incdir+.
 utm_ghost_pkg.sv
@@ -23,3 +24,4 @@ utm_ghost_admission.sv
 utm_ghost_progress.sv
 utm_formal_props.sv
 utm_formal_top.sv
+utm_formal_qmgr.sv

@@ -4,6 +4,7 @@
 utm_ghost_pkg.sv
 utm_ghost_cells.sv
 utm_ghost_queues.sv
+utm_qmgr_rules.sv
 utm_ghost_lists.sv
 utm_ghost_egress.sv
 utm_ghost_config.sv
