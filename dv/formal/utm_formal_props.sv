@@ -111,35 +111,6 @@ module utm_formal_props
   assert property (@(posedge clk) (!rst_n || (list_rules == '1)));
 `endif
 
-`ifdef UTM_FORMAL_OWNED
-  // Lemma for the unbounded packet count. Every packet in a queue or on its way
-  // out holds a live first cell of its own in the packet source, so no queue
-  // holds more packets than there are cells and no count wraps.
-  logic [CountWidth+2:0] held_packets;
-  logic [CountWidth+2:0] live_cells;
-
-  always_comb begin
-    held_packets = (CountWidth + 3)'(u_ingress.write_state != 2'd0) + (CountWidth + 3)'(pkt.valid) +
-        (CountWidth + 3)'(u_deq.count) + (CountWidth + 3)'(unlink.done && unlink.accepted) +
-        (CountWidth + 3)'(u_pushout.splicing);
-    for (int q = 0; q < NumQueues; q++) begin
-      held_packets += (CountWidth + 3)'(qstate.pkt_count[q]);
-    end
-    live_cells = (CountWidth + 3)'($countones(u_ingress.live));
-    if (rst_n) begin
-      lemma_owned :
-      assert ((held_packets <= live_cells) && (u_deq.count <= 2'd1) &&
-                            (!(pkt.valid || (u_qmgr.stage_valid && !u_qmgr.stage_unlink)) ||
-                             (u_deq.count == '0)) &&
-                            (!u_deq.offering || (u_deq.count != '0)) &&
-                            (3'(u_ingress.count) + 3'(u_ingress.requesting || u_ingress.waiting) <=
-                             3'd2) && !(u_ingress.requesting && u_ingress.waiting) &&
-                            (u_admit.pending == u_ingress.waiting) &&
-                            !(u_pushout.waiting && u_pushout.splicing));
-    end
-  end
-`endif
-
 `ifdef UTM_FORMAL_EGRESS
   // Egress: packets leave whole, in handoff order, with their queue and class
   order_egress_known :

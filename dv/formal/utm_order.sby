@@ -2,7 +2,7 @@
 [tasks]
 queues writer
 rules writer
-count packets
+count alone
 egress port
 egress_user port
 reach_queues writer
@@ -10,6 +10,7 @@ reach_egress port
 
 [options]
 count: mode prove
+count: depth 4
 ~count: mode bmc
 queues: depth 16
 rules: depth 16
@@ -22,16 +23,17 @@ reach_egress: expect fail
 timeout 840
 
 [engines]
-count: abc pdr
+count: smtbmc yices
 ~count: abc bmc3
 
 [script]
 writer: read_slang -DUTM_SMALL -DUTM_FORMAL_ORDER -DUTM_FORMAL_REACH -DUTM_FORMAL_CELL_SOURCE -DUTM_FORMAL_FREE_ADMIT -DUTM_FORMAL_FREE_SCHED -DUTM_FORMAL_FREE_DEQ -F dv/formal/utm_formal.f --top utm_formal_top
-# The count task takes packets from the packet-level source, whose live first
-# cells bound the packets that the lemma counts.
-packets: read_slang -DUTM_SMALL -DUTM_FORMAL_ORDER -DUTM_FORMAL_OWNED -DUTM_FORMAL_PACKET_SOURCE -DUTM_FORMAL_FREE_ADMIT -DUTM_FORMAL_FREE_SCHED -DUTM_FORMAL_FREE_DEQ -F dv/formal/utm_formal.f --top utm_formal_top
+# The count task runs the queue manager alone, with free requests around it.
+alone: read_slang -DUTM_SMALL -DUTM_FORMAL_ORDER -F dv/formal/utm_formal.f --top utm_formal_qmgr
 port: read_slang -DUTM_SMALL -DUTM_FORMAL_EGRESS -DUTM_FORMAL_REACH -DUTM_FORMAL_FREE_ADMIT -DUTM_FORMAL_FREE_SCHED -F dv/formal/utm_formal.f --top utm_formal_top
-prep -top utm_formal_top
+writer: prep -top utm_formal_top
+port: prep -top utm_formal_top
+alone: prep -top utm_formal_qmgr
 # Memories are mapped here so that reads past the end of a short FIFO get
 # witness names, and bracketed names are hidden so that traces replay.
 memory_map -formal
@@ -39,7 +41,7 @@ rename -hide w:*\[*\]
 opt_clean
 queues: chformal -assert -remove c:u_props.order_count_match c:u_props.order_list_rules c:u_props.reach_*
 rules: chformal -assert -remove t:$check c:u_props.order_list_rules %d
-count: chformal -assert -remove t:$check c:u_props.order_count_match c:u_props.lemma_owned %u %d
+count: chformal -assert -remove t:$check c:u_props.order_count_match c:lemma_* %u %d
 egress: chformal -assert -remove c:u_props.order_egress_user c:u_props.reach_*
 egress_user: chformal -assert -remove t:$check c:u_props.order_egress_user %d
 reach_queues: chformal -assert -remove t:$check c:u_props.reach_order %d
@@ -48,7 +50,7 @@ reach_egress: chformal -assert -remove t:$check c:u_props.reach_egress %d
 queues: select -assert-count 5 c:u_props.order_*
 rules: select -assert-count 1 c:u_props.order_*
 count: select -assert-count 1 c:u_props.order_*
-count: select -assert-count 1 c:u_props.lemma_*
+count: select -assert-count 1 c:lemma_*
 egress: select -assert-count 4 c:u_props.order_*
 egress_user: select -assert-count 1 c:u_props.order_*
 reach_queues: select -assert-count 1 c:u_props.reach_*
