@@ -100,9 +100,24 @@ module utm_formal_qmgr
     end
   end
 
+  // Cells of the same packets. A link comes only while its cells are free.
+  logic [CountWidth:0] held_cells;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_cells <= '0;
+    end else begin
+      held_cells <= held_cells +
+          ((qlink.valid && qlink.ready) ? (CountWidth + 1)'(cells_of(qlink.length)) : '0) -
+          (pkt.valid ? (CountWidth + 1)'(cells_of(pkt.desc.length)) : '0) -
+          (evict ? (CountWidth + 1)'(cells_of(unlink.victim_length)) : '0);
+    end
+  end
+
   always_comb begin
     if (rst_n && link_valid) begin
       assume (held < (CountWidth + 1)'(NumCells));
+      assume (held_cells + (CountWidth + 1)'(cells_of(link_length)) <= (CountWidth + 1)'(NumCells));
       assume (!queued_first[link_first]);
       assume ((link_length >= len_t'(MinLenBytes)) && (link_length <= len_t'(MaxLenBytes)));
     end
@@ -196,6 +211,15 @@ module utm_formal_qmgr
 
   // Lemmas of the unbounded packet count
   logic [CountWidth+2:0] queued;
+  logic [CountWidth+2:0] queued_cells;
+
+  always_comb begin
+    queued_cells = (pkt.valid ? (CountWidth + 3)'(cells_of(pkt.desc.length)) : '0) +
+        (evict ? (CountWidth + 3)'(cells_of(unlink.victim_length)) : '0);
+    for (int q = 0; q < NumQueues; q++) begin
+      queued_cells += (CountWidth + 3)'(qstate.cell_count[q]);
+    end
+  end
 
   always_comb begin
     queued = (CountWidth + 3)'(pkt.valid) + (CountWidth + 3)'(evict);
@@ -256,6 +280,124 @@ module utm_formal_qmgr
     return (length >= len_t'(MinLenBytes)) && (length <= len_t'(MaxLenBytes));
   endfunction
 
+  // Ranks: every linked packet gets its queue's next sequence number, and its
+  // rank is that number less the sequence number of the queue's head. The
+  // strobes of this cycle are already out of the queue registers.
+  typedef logic [CountWidth-1:0] seq_t;
+
+  seq_t seq[NumCells];
+  len_t linked_length[NumCells];
+  seq_t head_seq[NumQueues];
+  seq_t end_seq[NumQueues];
+  seq_t head_seq_now[NumQueues];
+  seq_t end_seq_now[NumQueues];
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      head_seq_now[q] = head_seq[q] + seq_t'(pkt.valid && (pkt.desc.queue == queue_t'(q)));
+      end_seq_now[q]  = end_seq[q] - seq_t'(evict && (qstate.unlink_queue == queue_t'(q)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NumQueues; q++) begin
+        head_seq[q] <= '0;
+        end_seq[q]  <= '0;
+      end
+    end else begin
+      head_seq <= head_seq_now;
+      end_seq  <= end_seq_now;
+      if (qlink.valid && qlink.ready) begin
+        end_seq[qlink.queue] <= end_seq_now[qlink.queue] + 1'b1;
+      end
+    end
+    if (qlink.valid && qlink.ready) begin
+      seq[qlink.first] <= end_seq_now[qlink.queue];
+      linked_length[qlink.first] <= qlink.length;
+    end
+  end
+
+  logic ranks_ok;
+
+  always_comb begin
+    count_t members[NumQueues];
+    logic [CountWidth+2:0] sum[NumQueues];
+    ranks_ok = 1'b1;
+    for (int q = 0; q < NumQueues; q++) begin
+      members[q] = '0;
+      sum[q] = '0;
+      ranks_ok &= (end_seq_now[q] - head_seq_now[q]) == seq_t'(qstate.pkt_count[q]);
+      if (qstate.pkt_count[q] != '0) begin
+        ranks_ok &= live[qstate.head[q]] && (linked_queue[qstate.head[q]] == queue_t'(q)) &&
+            (qstate.head_length[q] == linked_length[qstate.head[q]]) &&
+            live[qstate.tail[q]] && (linked_queue[qstate.tail[q]] == queue_t'(q)) &&
+            (qstate.tail_length[q] == linked_length[qstate.tail[q]]);
+      end
+    end
+    for (int c = 0; c < NumCells; c++) begin
+      if (live[c]) begin
+        queue_t q;
+        seq_t   rank;
+        count_t count;
+        cell_t  next_cell;
+        cell_t  prev_cell;
+        q = linked_queue[c];
+        rank = seq[c] - head_seq_now[q];
+        count = qstate.pkt_count[q];
+        next_cell = view[c].next;
+        prev_cell = view[c].prev;
+        members[q] += 1'b1;
+        sum[q] += (CountWidth + 3)'(cells_of(linked_length[c]));
+        ranks_ok &= (count_t'(rank) < count) && legal(
+            linked_length[c]
+        ) && ((rank == '0) == (qstate.head[q] == cell_t'(c))) &&
+            ((count_t'(rank) + 1'b1 == count) == (qstate.tail[q] == cell_t'(c)));
+        if (count_t'(rank) + 1'b1 < count) begin
+          ranks_ok &= live[next_cell] && (linked_queue[next_cell] == q) &&
+              (seq[next_cell] == seq[c] + 1'b1) && (view[c].next_length == linked_length[next_cell]);
+        end
+        if (rank != '0) begin
+          ranks_ok &= live[prev_cell] && (linked_queue[prev_cell] == q) &&
+              (seq[prev_cell] == seq[c] - 1'b1) && (view[c].prev_length == linked_length[prev_cell]);
+        end
+        for (int d = c + 1; d < NumCells; d++) begin
+          if (live[d] && (linked_queue[d] == q)) begin
+            ranks_ok &= seq[d] != seq[c];
+          end
+        end
+      end
+    end
+    for (int q = 0; q < NumQueues; q++) begin
+      ranks_ok &= (members[q] == qstate.pkt_count[q]) &&
+          (sum[q] == (CountWidth + 3)'(qstate.cell_count[q]));
+    end
+  end
+
+  // The checker's descriptor cycle is the queue manager's
+  logic stage_ok;
+
+  always_comb begin
+    stage_ok = (u_props.u_ghost_lists.stage_valid == u_qmgr.stage_valid) &&
+        !(u_qmgr.stage_valid && u_qmgr.stage_after_pop && !u_qmgr.stage_unlink);
+    if (u_qmgr.stage_valid && u_qmgr.stage_allowed) begin
+      stage_ok &= (u_qmgr.stage_single == (qstate.pkt_count[u_qmgr.stage_queue] == count_t'(1))) &&
+          (u_qmgr.read_desc == view[u_qmgr.stage_first]);
+    end
+    if (u_qmgr.stage_valid) begin
+      stage_ok &= (u_props.u_ghost_lists.stage_unlink == u_qmgr.stage_unlink) &&
+          (u_props.u_ghost_lists.stage_queue == u_qmgr.stage_queue) &&
+          (u_props.u_ghost_lists.stage_class == u_qmgr.stage_class) &&
+          (u_props.u_ghost_lists.stage_allowed == u_qmgr.stage_allowed) &&
+          (u_qmgr.stage_select == NumQueues'(1) << u_qmgr.stage_queue) &&
+          (u_qmgr.stage_cells == u_props.u_ghost_lists.stage_cells) &&
+          (u_qmgr.stage_first == (u_qmgr.stage_unlink ? qstate.tail[u_qmgr.stage_queue] :
+                                  qstate.head[u_qmgr.stage_queue])) &&
+          (u_qmgr.stage_length == (u_qmgr.stage_unlink ? qstate.tail_length[u_qmgr.stage_queue] :
+                                   qstate.head_length[u_qmgr.stage_queue]));
+    end
+  end
+
   cell_t walk_cell[NumQueues][NumCells];
   len_t walk_length[NumQueues][NumCells];
   logic [NumQueues-1:0] lists_ok;
@@ -304,7 +446,20 @@ module utm_formal_qmgr
       lists_ok[q] &= members == qstate.pkt_count[q];
     end
     if (rst_n) begin
+      lemma_requests :
+      assert ((pop_waiting == ((u_qmgr.stage_valid && !u_qmgr.stage_unlink) ||
+                                                pop.done)) &&
+                               (unlink_waiting == ((u_qmgr.stage_valid && u_qmgr.stage_unlink) ||
+                                                   unlink.done)) &&
+                               !(u_qmgr.stage_valid && !u_qmgr.stage_unlink && pop.done) &&
+                               !(u_qmgr.stage_valid && u_qmgr.stage_unlink && unlink.done));
+      lemma_cells :
+      assert ((held_cells <= (CountWidth + 1)'(NumCells)) &&
+                            (queued_cells == (CountWidth + 3)'(held_cells)));
+      lemma_stage : assert (stage_ok);
+      lemma_rules : assert (u_props.list_rules == '1);
       lemma_lists : assert (lists_ok == '1);
+      lemma_ranks : assert (ranks_ok);
       lemma_write_queue :
       assert ((u_qmgr.u_wbuf.count <= 3'(WriteDepth)) &&
                                   (u_qmgr.u_wbuf.write_ptr ==

@@ -41,7 +41,7 @@ rename -hide w:*\[*\]
 opt_clean
 queues: chformal -assert -remove c:u_props.order_count_match c:u_props.order_list_rules c:u_props.reach_*
 rules: chformal -assert -remove t:$check c:u_props.order_list_rules %d
-count: chformal -assert -remove t:$check c:u_props.order_count_match c:lemma_* %u %d
+count: chformal -assert -remove t:$check c:u_props.order_count_match c:lemma_held %u %d
 egress: chformal -assert -remove c:u_props.order_egress_user c:u_props.reach_*
 egress_user: chformal -assert -remove t:$check c:u_props.order_egress_user %d
 reach_queues: chformal -assert -remove t:$check c:u_props.reach_order %d
