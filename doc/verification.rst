@@ -709,42 +709,96 @@ manager has a choice.
    Queue registers     A link adds one packet and its cells at once and becomes the tail,
                        and the head of an empty queue. An accepted pop or unlink removes
                        the head or the tail and its cells at the end of its descriptor
-                       cycle. A queue left with one packet has it at both ends.
+                       cycle. A queue left with one packet has it at both ends, and an
+                       emptied queue keeps its end registers until the next link.
    Outcomes            The strobes of a pop or unlink come in the cycle after its
                        descriptor cycle, and a link's in the cycle after its grant, with
                        the queue, cells, first cell, length and class as they stood then.
    ==================  ======================================================================
 
-``order_rules`` proves these rules on ``utm_qmgr``. The checker
-``dv/formal/utm_ghost_lists.sv`` takes the published queue registers of every
-cycle, predicts from them the grants allowed, the registers of the next cycle
-and the outcomes, and fails on any difference. A new end packet that the rules
-leave free must keep the counts within one to four cells a packet. Because the
-checker looks one cycle ahead from whatever state the queue manager is in, any
-run of the queue manager that it accepts is also a run of the stand-in, except
-for the last cell of a handed-off packet and the packets being written and
-read, which no unit of the fit tasks reads. The same check is the concurrent
+The rules are written once, in ``dv/formal/utm_qmgr_rules.sv``. From the
+published queue registers and the requests of a cycle it gives the grants
+allowed, the descriptor cycle, the queue registers of the next cycle with the
+end packets that it leaves unknown, the shape of every queue and the outcomes
+of the next cycle. The shape asks for legal end packets and one to four cells
+for every packet between them. The stand-in ``dv/formal/utm_env_lists.sv``
+takes its registers and outcomes from this block and picks a free end packet
+where it is unknown, assuming the shape of that queue in the next cycle. The
+checker ``dv/formal/utm_ghost_lists.sv`` instantiates the same block on
+``utm_qmgr``, compares the next cycle's registers and outcomes with its
+prediction and asserts the shape. What the fit tasks assume is therefore
+exactly what ``order_rules`` proves. Because the checker looks one cycle ahead
+from whatever state the queue manager is in, any run of the queue manager that
+it accepts is also a run of the stand-in, except for the last cell of a
+handed-off packet and the packets being written and read, which no unit of
+the fit tasks reads. The same check is the concurrent
 assertion ``order_list_rules`` in the bound twins,
 so every simulated test checks the rules on the whole design. ``order_rules``
-is bounded, so the fit tasks hold for the real queue manager only as far as
-its depth and the simulated tests go.
+is bounded at 16 steps, so the fit tasks hold for the real queue manager only
+to that depth and as far as the simulated tests go.
+
+An unbounded proof of the rules needs the packet lists that the descriptor
+RAM and its write queue hold, because a pop takes the new head and its length
+from there. We tried k-induction of ``order_list_rules`` on the queue manager
+alone, in the harness of ``order_count`` below with two more rules of the
+writer (a link never names the first cell of a queued packet, and its cells
+must be free), with the rule check itself as an immediate lemma and lemmas
+taken one at a time from the induction counterexamples:
+
+* the harness's requests in flight are the queue manager's descriptor cycle
+  and outcome strobes,
+* the checker's descriptor cycle is the queue manager's, and the descriptor it
+  reads is the RAM under the queued writes at its first cell,
+* the write queue holds at most four entries behind its read pointer,
+* the queued packets and their cells add up to what the harness counts from
+  the links and strobes,
+* every queued packet has a rank in its queue, the head rank 0 and the tail
+  the last, its next and prev descriptors name its neighbours with their
+  lengths, and its queue's cells are the sum of its packets' cells.
+
+The first counterexamples were states that no run reaches, a pop still in
+flight with no pop waiting and a queue holding 31 cells. With the last lemma
+the base case passes, but the induction step at depth 1 gave no answer within
+20 minutes with either yices or bitwuzla, and abc pdr was stopped after eight
+minutes at its third frame. The rules therefore stay bounded, and the harness
+keeps only what ``order_count`` needs. The lemmas are in the history of the
+harness for a later attempt.
 
 Packet count
 ~~~~~~~~~~~~
 
-``order_count`` proves the packet count of every queue without a bound. It
-passed in 9 seconds before the queue manager kept the non-empty flag of each
-queue in a register of its own. Since then the flag agrees with the count
-only while no queue holds 32 packets, where the five-bit count would wrap to
-zero with the flag still set, and only cell ownership rules that out. The task
-now takes its packets from the packet-level source, whose live first cells
-stand for cell ownership, and proves with the count the lemma
-``lemma_owned``: the packets in the queues, in their descriptor or handoff
-cycle, held by dequeue or evicted and not yet spliced are never more than the
-live first cells, so no queue passes 16 packets. The lemma also ties the
-stand-ins' own registers together. ``abc pdr`` does not close it within the
-limit, and smtbmc k-induction with the same lemma gave no answer in five
-minutes, so the task is a known issue.
+``order_count`` proves the packet count and the non-empty flag of every queue
+without a bound, on the queue manager alone. The harness
+``dv/formal/utm_formal_qmgr.sv`` drives ``utm_qmgr`` with free links, pops,
+unlinks, map, link holds, pop slack and walk guard, and keeps only the rules
+of the units around it:
+
+* one pop and one unlink in flight at a time, as the scheduler and pushout
+  issue them,
+* links of legal length only,
+* no link while 16 packets are held.
+
+A held packet is one in a queue or in its handoff or eviction strobe, and the
+harness counts them from the link and outcome strobes. Every held packet
+keeps a first cell of its own, so the real units never link a 17th. The
+packet count is five bits wide, and a queue that passed 31 packets would wrap
+it to zero with the flag still set. The induction therefore needs the lemma
+``lemma_held``: the queue counts plus the two strobes equal the harness's
+count of held packets, which never exceeds 16. With it, smtbmc k-induction
+closes at depth 4 in about 11 processor seconds. It fails at depth 3, and without the lemma the induction
+step (at depth 6) links a 32nd packet into a queue, whose count wraps to zero
+with the flag set. On a copy of the queue
+manager whose flag stays set after the last pop, the induction step fails and
+bmc3 on the same harness finds the fault at step 6. ``order_reach_count``
+fills one queue with 16 packets, which the harness reaches at step 30, so its
+limit on held packets still lets a queue take every cell.
+
+The lemma counts packets, not cells. A lemma that a queue never holds more
+packets than cells, with the cells of all queues and the free cells within
+16, is not inductive on the queue manager alone, because a pop takes the new
+head's length from the descriptor RAM, whose contents the induction step may
+choose. That form needs the lists in the RAM as well, as the lemmas of the rules
+induction above do, and with them the induction did not close.
 
 Fit tasks
 ~~~~~~~~~
@@ -841,20 +895,21 @@ of ``make formal`` on the final tree was started on two cores (``FORMAL_JOBS=2``
 under ``taskset -c 0,1``) but stopped after four minutes, because the machine
 was loaded by other jobs (load average about 40 on eight cores) and the tasks
 ran four to five times slower than on a quiet core, so the run would not have
-ended in time. The rows of ``order_rules`` and ``fit_counts`` come from their
-own make targets on the final tree under the same load. The six progress rows
+ended in time. The row of ``fit_counts`` comes from its own make target on the
+final tree under the same load. The rows of ``order_rules`` and
+``order_count`` come from their own make targets after the rules were put in
+one block, on a machine with a load average of about 14. The six progress rows
 are from runs of their tasks after refused pops were counted, on a machine
 with a load average of about 23, and are also marked "final". The rows marked
 "earlier" are from the last full run, with four tasks at a time on a quiet
 machine, on the tree before the stand-in. Their harness differs from the final
 tree only by logic outside their cone (the stand-in and the fit lemmas sit
 behind defines that these tasks do not set, and the stand-in's checker feeds
-only ``order_rules``), but they were not run again. ``order_count`` and ``fit_unfit`` were run as single sby tasks during
-this work and not in ``make formal``, and were stopped by hand: ``abc pdr`` on
-``order_count`` after about five minutes without an answer, and bmc3 on
-``fit_unfit`` at step 18, which it reached in 38 seconds on a quiet core with
-each step taking two to three times the one before. Their make targets run to
-the limit of 840 seconds. A task that does not end with a pass gets no
+only ``order_rules``), but they were not run again. ``fit_unfit`` was run as a
+single sby task during this work and not in ``make formal``, and was stopped
+by hand at step 18, which bmc3 reached in 38 seconds on a quiet core with each
+step taking two to three times the one before. Its make target runs to the
+limit of 840 seconds. A task that does not end with a pass gets no
 processor figure, and ``fit_counts`` ended undecided after 5 seconds.
 
 .. table:: Proof tasks of ``make formal``
@@ -875,10 +930,11 @@ processor figure, and ``fit_counts`` ended undecided after 5 seconds.
    order_queues          Counts, heads, tails and cells of every   BMC          16     pass                402        earlier
                          queue, pops at the head, evictions at
                          the tail
-   order_rules           The rules of the queue manager stand-in   BMC          16     pass                103        final
+   order_rules           The rules of the queue manager stand-in   BMC          16     pass                220        final
                          on the queue manager
-   order_count           Packet count of every queue, with         PDR          none   no answer           \-         single
-                         ``lemma_owned``
+   order_count           Packet count and non-empty flag of every  k-induction  none   pass                11         final
+                         queue, on the queue manager alone, with
+                         ``lemma_held``
    order_egress          Packets leave whole, in handoff order,    BMC          24     pass                62         earlier
                          with their TKEEP
    order_egress_user     Queue and class on the first beat         BMC          28     pass                27         earlier
@@ -886,6 +942,8 @@ processor figure, and ``fit_counts`` ended undecided after 5 seconds.
                          packets
    order_reach_egress    A pop of a queue of two packets and a     reach        25     reached at step 24  26         earlier
                          packet out
+   order_reach_count     A queue of 16 packets, on the queue       reach        31     reached at step 30  10         final
+                         manager alone
    pushout_classes       Runs only for pushout arrivals, unlinks   BMC          40     pass                19         earlier
                          only in a run, victims of lower lossy
                          classes
@@ -914,14 +972,14 @@ processor figure, and ``fit_counts`` ended undecided after 5 seconds.
    ====================  ========================================  ===========  =====  ==================  =========  ========
 
 The processor seconds of the tasks that end on their own add up to about
-1,900, with the progress rows as measured under load, and the two tasks that
-run to their limit add about 1,800 with the minute that sby is given to stop.
-On two cores that is at least 31 minutes, above the 25 that CI can spend on formal on a two-core machine, and on eight
-cores the 900 seconds of a task at its limit set the length of the run. Until
-those tasks close, ``make formal`` therefore takes about 15 minutes on eight
-quiet cores and more than half an hour on two. ``fit_start`` runs to 21 steps,
-fewer than the 26 at which ``fit_reach`` sees its events, so its depth does not
-show that it reaches a refusal.
+2,000, with the progress and order rows as measured under load, and
+``fit_unfit``, which runs to its limit, adds about 900 with the minute that sby
+is given to stop. On two cores that is at least 24 minutes, against the 25
+that CI can spend on formal on a two-core machine, and on eight cores the 900
+seconds of that task set the length of the run. Until it closes, ``make
+formal`` therefore takes about 15 minutes on eight quiet cores.
+``fit_start`` runs to 21 steps, fewer than the 26 at which ``fit_reach`` sees
+its events, so its depth does not show that it reaches a refusal.
 
 Cells and queue order stay bounded. The free list runs through the buffer
 manager's link RAM and the packet lists through the queue manager's descriptor

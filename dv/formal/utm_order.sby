@@ -7,6 +7,7 @@ egress port
 egress_user port
 reach_queues writer
 reach_egress port
+reach_count alone
 
 [options]
 count: mode prove
@@ -18,8 +19,10 @@ egress: depth 24
 egress_user: depth 28
 reach_queues: depth 16
 reach_egress: depth 25
+reach_count: depth 31
 reach_queues: expect fail
 reach_egress: expect fail
+reach_count: expect fail
 timeout 840
 
 [engines]
@@ -28,7 +31,7 @@ count: smtbmc yices
 
 [script]
 writer: read_slang -DUTM_SMALL -DUTM_FORMAL_ORDER -DUTM_FORMAL_REACH -DUTM_FORMAL_CELL_SOURCE -DUTM_FORMAL_FREE_ADMIT -DUTM_FORMAL_FREE_SCHED -DUTM_FORMAL_FREE_DEQ -F dv/formal/utm_formal.f --top utm_formal_top
-# The count task runs the queue manager alone, with free requests around it.
+# The count tasks run the queue manager alone, with free requests around it.
 alone: read_slang -DUTM_SMALL -DUTM_FORMAL_ORDER -F dv/formal/utm_formal.f --top utm_formal_qmgr
 port: read_slang -DUTM_SMALL -DUTM_FORMAL_EGRESS -DUTM_FORMAL_REACH -DUTM_FORMAL_FREE_ADMIT -DUTM_FORMAL_FREE_SCHED -F dv/formal/utm_formal.f --top utm_formal_top
 writer: prep -top utm_formal_top
@@ -46,6 +49,7 @@ egress: chformal -assert -remove c:u_props.order_egress_user c:u_props.reach_*
 egress_user: chformal -assert -remove t:$check c:u_props.order_egress_user %d
 reach_queues: chformal -assert -remove t:$check c:u_props.reach_order %d
 reach_egress: chformal -assert -remove t:$check c:u_props.reach_egress %d
+reach_count: chformal -assert -remove t:$check c:reach_full_queue %d
 # Each task must keep exactly the assertions it names
 queues: select -assert-count 5 c:u_props.order_*
 rules: select -assert-count 1 c:u_props.order_*
@@ -55,6 +59,7 @@ egress: select -assert-count 4 c:u_props.order_*
 egress_user: select -assert-count 1 c:u_props.order_*
 reach_queues: select -assert-count 1 c:u_props.reach_*
 reach_egress: select -assert-count 1 c:u_props.reach_*
+reach_count: select -assert-count 1 c:reach_*
 
 [files]
 rtl rtl
