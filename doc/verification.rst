@@ -779,26 +779,27 @@ of the units around it:
 * no link while 16 packets are held.
 
 A held packet is one in a queue or in its handoff or eviction strobe, and the
-harness counts them from the link and outcome strobes. Every held packet
-keeps a first cell of its own, so the real units never link a 17th. The
-packet count is five bits wide, and a queue that passed 31 packets would wrap
-it to zero with the flag still set. The induction therefore needs the lemma
+harness counts them from the link and outcome strobes. Every held packet keeps
+a first cell of its own, so the real units never link a 17th. The packet count
+is five bits wide, and a queue that passed 31 packets would wrap it to zero
+with the flag still set. The induction therefore needs the lemma
 ``lemma_held``: the queue counts plus the two strobes equal the harness's
 count of held packets, which never exceeds 16. With it, smtbmc k-induction
-closes at depth 4 in about 11 processor seconds. It fails at depth 3, and without the lemma the induction
-step (at depth 6) links a 32nd packet into a queue, whose count wraps to zero
-with the flag set. On a copy of the queue
+closes at depth 4 in about 11 processor seconds. It fails at depth 3, and
+without the lemma the induction step (at depth 6) links a 32nd packet into a
+queue, whose count wraps to zero with the flag set. On a copy of the queue
 manager whose flag stays set after the last pop, the induction step fails and
 bmc3 on the same harness finds the fault at step 6. ``order_reach_count``
 fills one queue with 16 packets, which the harness reaches at step 30, so its
-limit on held packets still lets a queue take every cell.
+limit on held packets still lets one queue hold a packet in every cell.
 
-The lemma counts packets, not cells. A lemma that a queue never holds more
-packets than cells, with the cells of all queues and the free cells within
-16, is not inductive on the queue manager alone, because a pop takes the new
-head's length from the descriptor RAM, whose contents the induction step may
-choose. That form needs the lists in the RAM as well, as the lemmas of the rules
-induction above do, and with them the induction did not close.
+The lemma counts packets, not cells. We did not run the lemma in cells (no
+queue holds more packets than cells, and the cells of all queues with the free
+cells stay within 16) on its own, because it cannot be inductive on the queue
+manager alone. A pop subtracts the head's cells, and the next head's length
+comes from the descriptor RAM, which the induction step may start with any
+contents. The cell form needs the lists in the RAM as well, as the lemmas of
+the rules induction above state, and with them the induction did not close.
 
 Fit tasks
 ~~~~~~~~~
@@ -896,9 +897,10 @@ under ``taskset -c 0,1``) but stopped after four minutes, because the machine
 was loaded by other jobs (load average about 40 on eight cores) and the tasks
 ran four to five times slower than on a quiet core, so the run would not have
 ended in time. The row of ``fit_counts`` comes from its own make target on the
-final tree under the same load. The rows of ``order_rules`` and
-``order_count`` come from their own make targets after the rules were put in
-one block, on a machine with a load average of about 14. The six progress rows
+final tree under the same load. The rows of ``order_rules``,
+``order_count`` and ``order_reach_count`` come from their own make targets
+after the rules were put in one block, on a machine with a load average of
+about 14. The six progress rows
 are from runs of their tasks after refused pops were counted, on a machine
 with a load average of about 23, and are also marked "final". The rows marked
 "earlier" are from the last full run, with four tasks at a time on a quiet
