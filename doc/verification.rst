@@ -791,7 +791,10 @@ queue, whose count wraps to zero with the flag set. On a copy of the queue
 manager whose flag stays set after the last pop, the induction step fails and
 bmc3 on the same harness finds the fault at step 6. ``order_reach_count``
 fills one queue with 16 packets, which the harness reaches at step 30, so its
-limit on held packets still lets one queue hold a packet in every cell.
+limit on held packets still lets one queue hold a packet in every cell. Like
+the lemma, it sits in the harness only. It has no cover in the bound twins,
+because ``make coverage`` fails on a cover point that no test hits, and no
+test was written to fill one queue with a packet in every cell.
 
 The lemma counts packets, not cells. We did not run the lemma in cells (no
 queue holds more packets than cells, and the cells of all queues with the free
