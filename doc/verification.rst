@@ -900,10 +900,10 @@ under ``taskset -c 0,1``) but stopped after four minutes, because the machine
 was loaded by other jobs (load average about 40 on eight cores) and the tasks
 ran four to five times slower than on a quiet core, so the run would not have
 ended in time. The row of ``fit_counts`` comes from its own make target on the
-final tree under the same load. The rows of ``order_rules``,
-``order_count`` and ``order_reach_count`` come from their own make targets
-after the rules were put in one block, on a machine with a load average of
-about 14. The six progress rows
+final tree under the same load. The rows of ``order_queues``,
+``order_rules``, ``order_count`` and ``order_reach_count`` come from their own
+make targets after the rules were put in one block, on a machine with a load
+average of 14 to 18. The six progress rows
 are from runs of their tasks after refused pops were counted, on a machine
 with a load average of about 23, and are also marked "final". The rows marked
 "earlier" are from the last full run, with four tasks at a time on a quiet
@@ -932,7 +932,7 @@ processor figure, and ``fit_counts`` ended undecided after 5 seconds.
    cells_reach           A link, a discard, a release and an       reach        14     reached at step 13  8          earlier
                          eviction splice
    cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  181        earlier
-   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                402        earlier
+   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                557        final
                          queue, pops at the head, evictions at
                          the tail
    order_rules           The rules of the queue manager stand-in   BMC          16     pass                220        final
