@@ -977,10 +977,10 @@ processor figure, and ``fit_counts`` ended undecided after 5 seconds.
    ====================  ========================================  ===========  =====  ==================  =========  ========
 
 The processor seconds of the tasks that end on their own add up to about
-2,000, with the progress and order rows as measured under load, and
+2,200, with the progress and order rows as measured under load, and
 ``fit_unfit``, which runs to its limit, adds about 900 with the minute that sby
-is given to stop. On two cores that is at least 24 minutes, against the 25
-that CI can spend on formal on a two-core machine, and on eight cores the 900
+is given to stop. On two cores that is at least 26 minutes, above the 25 that
+CI can spend on formal on a two-core machine, and on eight cores the 900
 seconds of that task set the length of the run. Until it closes, ``make
 formal`` therefore takes about 15 minutes on eight quiet cores.
 ``fit_start`` runs to 21 steps, fewer than the 26 at which ``fit_reach`` sees
