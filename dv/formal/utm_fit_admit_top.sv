@@ -328,6 +328,26 @@ module utm_fit_admit_top
   assert property (@(posedge clk)
       (!rst_n || !(po.decide || run_open) || (po.victim_classes == lower)));
 
+`ifdef UTM_FORMAL_REACH
+  // Fails once an arrival has been refused for want of room and another has
+  // started a run, as it must
+  logic seen_refusal;
+  logic seen_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_refusal <= 1'b0;
+      seen_start   <= 1'b0;
+    end else begin
+      seen_refusal <= seen_refusal || (decided && !decided_fit && adm.resp_valid);
+      seen_start   <= seen_start || po.start;
+    end
+  end
+
+  reach_decide :
+  assert property (@(posedge clk) (!rst_n || !(seen_refusal && seen_start)));
+`endif
+
   // Lemmas on admission's own registers, so that the induction starts only from
   // states that admission can reach
   localparam logic [2:0] StateIdle = 3'd0;
@@ -405,30 +425,59 @@ module utm_fit_admit_top
 
   // What the decision cycle holds, from the counters of the cycle it was taken
   // in. The checks of the cycle after it then need no sums of their own.
-  logic decide_ok;
+  // The reach of the decision is taken in three steps: F + E(c) with the late
+  // copy of I from the accept cycle, the links and pops that the late copy had
+  // not yet seen, and the strobes of the accept cycle itself.
+  logic [6:0] decide_ok;
   pool_t free_ghost;
+  count_t in_flight_q[NumClasses];
+  count_t late_q[NumClasses];
+  pool_t evictable_now;
+  pool_t evictable_before;
+  pool_t evictable_late;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NumClasses; k++) begin
+      in_flight_q[k] <= u_admit.u_counters.in_flight[k];
+      late_q[k] <= u_admit.u_counters.in_flight_late[k];
+    end
+  end
 
   always_comb begin
     free_ghost = shared_free(u_admit.pool, cls.occupancy);
-    decide_ok  = 1'b1;
+    evictable_now = evictable_space(u_admit.pool, cls.occupancy, cls.in_flight,
+                                    u_admit.arrival_class);
+    evictable_before = evictable_space(u_admit.pool, cls.occupancy, in_flight_q,
+                                       u_admit.arrival_class);
+    evictable_late = evictable_space(u_admit.pool, cls.occupancy, late_q, u_admit.arrival_class);
+    decide_ok = '1;
     if (u_admit.state == StateDecide) begin
-      decide_ok = (pool_t'(u_admit.free_space) == free_ghost) &&
-          (pool_t'(u_admit.need) == shared_need(
-              u_admit.pool, cls.occupancy, u_admit.arrival_class, u_admit.arrival_cells
-          )) &&
-          (pool_t'(u_admit.reach) + pool_t'(u_admit.fold_pop) + pool_t'(u_admit.fold_link) +
-           pool_t'(u_admit.fold_late) + pool_t'(u_admit.fold_late_link) ==
-           free_ghost + evictable_space(
-              u_admit.pool, cls.occupancy, cls.in_flight, u_admit.arrival_class
-          )) &&
-          (u_admit.total_fit == (widen(cls.total) + pool_t'({1'b0, u_admit.arrival_cells}) <=
-                                 pool_t'(NumCells)));
+      decide_ok[0] = pool_t'(u_admit.free_space) == free_ghost;
+      decide_ok[1] = pool_t'(u_admit.need) == shared_need(
+          u_admit.pool, cls.occupancy, u_admit.arrival_class, u_admit.arrival_cells
+      );
+      decide_ok[2] = pool_t'(u_admit.reach) + pool_t'(u_admit.fold_pop) +
+          pool_t'(u_admit.fold_link) + pool_t'(u_admit.fold_late) +
+          pool_t'(u_admit.fold_late_link) == free_ghost + evictable_now;
+      decide_ok[3] = u_admit.total_fit ==
+          (widen(cls.total) + pool_t'({1'b0, u_admit.arrival_cells}) <= pool_t'(NumCells));
+      decide_ok[4] = pool_t'(u_admit.reach) == free_ghost + evictable_late;
+      decide_ok[5] = pool_t'(u_admit.fold_late) + pool_t'(u_admit.fold_late_link) ==
+          evictable_before - evictable_late;
+      decide_ok[6] = pool_t'(u_admit.fold_pop) + pool_t'(u_admit.fold_link) ==
+          evictable_now - evictable_before;
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      lemma_decide : assert (decide_ok);
+      lemma_decide_free : assert (decide_ok[0]);
+      lemma_decide_need : assert (decide_ok[1]);
+      lemma_decide_reach : assert (decide_ok[2]);
+      lemma_decide_total : assert (decide_ok[3]);
+      lemma_decide_kept : assert (decide_ok[4]);
+      lemma_decide_late : assert (decide_ok[5]);
+      lemma_decide_strobes : assert (decide_ok[6]);
       lemma_pool : assert (pool_ok);
       lemma_map : assert (map_ok == '1);
       lemma_control : assert (control_ok);

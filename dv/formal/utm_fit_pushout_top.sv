@@ -275,6 +275,33 @@ module utm_fit_pushout_top
       (!rst_n || !po.credit_valid || (po.done == (remaining_after <= 0))));
 
 
+`ifdef UTM_FORMAL_REACH
+  // Fails once a run has ended on its second victim and a speculative unlink
+  // has gone unconfirmed, as it must
+  logic [1:0] seen_credits;
+  logic seen_long_run;
+  logic seen_unconfirmed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_credits <= '0;
+      seen_long_run <= 1'b0;
+      seen_unconfirmed <= 1'b0;
+    end else begin
+      if (po.start) begin
+        seen_credits <= '0;
+      end else if (po.credit_valid && (seen_credits != 2'd3)) begin
+        seen_credits <= seen_credits + 1'b1;
+      end
+      seen_long_run <= seen_long_run || (po.done && (seen_credits != '0));
+      seen_unconfirmed <= seen_unconfirmed || (staged && u_pushout.speculative && !unlink.confirm);
+    end
+  end
+
+  reach_run :
+  assert property (@(posedge clk) (!rst_n || !(seen_long_run && seen_unconfirmed)));
+`endif
+
   // Lemmas on pushout's own registers against the stand-ins, so that the
   // induction starts only from states that pushout can reach
   logic moved;
