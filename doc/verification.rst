@@ -749,34 +749,123 @@ minutes, so the task is a known issue.
 Fit tasks
 ~~~~~~~~~
 
-``fit_unfit`` and ``fit_counts`` still do not finish. With the stand-in in place
-of the queue manager, bmc3 reached step 18 of ``fit_unfit`` in 38 seconds and
-step 14 of ``fit_counts`` in 52, and each further step took two to three times
-as long as the one before, as with the queue manager. The growth therefore
-comes from admission and pushout themselves, and a bounded proof to 26 steps
-(the depth of ``fit_reach``) stays out of reach. A reach of a refusal and an
-admission after a run of at least two victims was not found by step 35 of a
-run of about 15 minutes with the queue manager, so that depth is unknown.
+The requirement that an arrival which cannot fit evicts nothing is split into
+three proofs, each with a small cone, and a bounded check of the whole. The
+decision proof shows that admission refuses a pushout arrival exactly when its
+own counters say that the free space F and the evictable space E(c) together
+are less than the arrival's need s. The run proof shows that pushout confirms
+an unlink only while a run stands, so a refused arrival evicts nothing. The
+counts proof is to show that the counters the decision reads are the ghost
+sums they stand for.
 
-``fit_counts`` is set up as a k-induction to depth 1 with lemmas on
-admission's counters and the run. They are harness-only immediate assertions
-named ``lemma_*`` that read unit registers, so they have no concurrent twin.
-They state that:
+``fit_decide`` proves admission alone, in ``dv/formal/utm_fit_admit_top.sv``.
+Every unit it talks to is a free stand-in: requests of one to four cells held
+until taken, links, pops and queue cell counts of any size, release and
+discard credits of any class, and pushout victims of the classes admission
+gave it, only while a run stands, with done only on a victim. In the cycle
+after a pushout arrival's decision, the task checks that the run starts or the
+arrival is answered, never both, and that the arrival is admitted or its run
+started exactly when F + E(c) - s is not negative, computed with the ghost
+package's formulas from admission's pools, occupancies and in-flight counts
+in the decision cycle. A refused arrival has started no run. The speculative
+unlink of the decision cycle is confirmed only by a start, so it is refused
+too. The victim classes in the decision and the run are the lossy classes
+below the arrival. For example, with two cells free, a lossy class below
+holding three cells over its reserve, none of them in flight, and a four-cell
+arrival with no reserve left, F + E(c) is five and s is four, so the run
+starts. With one cell over the reserve in place of three, F + E(c) is three
+and the arrival is refused at once.
 
-* each class's occupancy is the cells of its packets that are admitted, being
-  written, queued, handed off, read or evicted and not yet credited, plus its
-  pending credits, and its in-flight cells the same without the queued ones,
-* the redundant copies of the counters (O - R, O - R - H, I - R, the late copy
-  of I, the claims, the pending credits and the total) agree,
-* the pools in use are ones that COMMIT accepts, and the request under
-  decision is the one the ingress waits on,
-* the map walk moves exactly the cells of the queue it reads,
-* a run's shortfall never falls below the arrival's shared need less the free
-  space, and each victim returns no more than it frees.
+The stand-ins keep the counters within the buffer and their redundant copies in
+agreement: O - R, O - R - H, I - R, the late copy of I, the claims and what
+each class keeps, and T as the sum of O. Those are assumptions here, because a
+free walk step or credit could otherwise wrap one copy and not another. The
+same relations are lemmas of ``fit_counts``.
 
-The base case passes. The induction step still finds states that no run
-reaches, the last one with pushout's excess bookkeeping for the victim that
-follows the one in flight, so the task ends undecided and is a known issue.
+The induction of ``fit_decide`` needs lemmas on admission's registers. Proved
+together in one induction of depth three they gave no answer in five minutes.
+We therefore prove them in a chain of tasks. Each task assumes only what the
+tasks before it prove, so the chain is sound.
+
+.. table:: Chain of the decision proof
+
+   ==================  =======================================================
+   Task                Proves, assuming what the tasks above it prove
+   ==================  =======================================================
+   fit_decide_state    The pools are ones that COMMIT accepts, the one-hot and
+                       pushout copies of the map agree with it, the request
+                       under decision has the map's class and a legal size,
+                       the control state agrees with the stand-ins, and the
+                       counter enables agree with the state
+   fit_decide_sums     In the decision cycle: F, s, the total check, and the
+                       three parts of the reach, which are F + E(c) with the
+                       late copy of I of the accept cycle, the links and pops
+                       that the late copy had not yet seen, and the strobes of
+                       the accept cycle
+   fit_decide_margin   The reach and its four folds add up to F + E(c) with I
+                       of the decision cycle
+   fit_decide          The properties above
+   ==================  =======================================================
+
+``fit_run`` proves pushout alone, in ``dv/formal/utm_fit_pushout_top.sv``.
+Admission's stand-in takes a request in an idle cycle, decides it in the next,
+and in the cycle after that either starts a run with any positive shortfall or
+answers. It gives pushout any victim classes and class figures O - R, which
+change only between requests. The one exception is a credited victim, which
+leaves its class at once. The queue manager's stand-in takes an unlink at any
+time, reads confirm in the descriptor cycle and accepts a confirmed unlink at
+its choice, and its queue registers are free. The task proves that pushout
+offers an unlink only in a decision cycle or a run, confirms one only while a
+run stands, confirms and credits only victims of the classes it was given, and
+ends a run only with a credited victim. The run ends with the victim that
+meets the shortfall counted from the start, where every victim counts
+min(cells, max(O - R, 0)) of its class, and with no victim before it.
+Four lemmas on pushout's registers against the stand-ins (its control state,
+the victim in flight, the candidate and the shortfall) close the induction at
+depth three.
+
+``fit_decide_reach`` and ``fit_run_reach`` show that the stand-ins allow the
+events the proofs are about. The first reaches a refusal for want of room and
+a run start, the second a run that ends on its second victim and a speculative
+unlink that goes unconfirmed.
+
+The three compose as follows. An arrival whose F + E(c) is less than s is
+refused by ``fit_decide`` and starts no run. By ``fit_run`` pushout confirms
+no unlink without a run, the speculative one included, and the queue manager
+takes no unconfirmed unlink, a rule of its stand-in that ``order_rules``
+proves on the queue manager to 16 steps. So nothing is evicted for it. ``fit_decide`` assumes pushout's side of the interface, which
+``fit_run`` proves, and the counter relations, which ``fit_counts`` is to
+prove. ``fit_run`` assumes that admission holds its class figures and map
+still from the accept cycle to the answer, except for victims. No task proves
+that rule on admission. The simulated tests check the decision cycle's part
+of it (``a_decide_view_still``).
+
+``fit_counts`` runs admission and pushout against the packet source, the
+queue manager stand-in and the free scheduler and dequeue stand-ins. It asserts
+that the counters stay within the buffer, that every class's occupancy and
+in-flight count equal the ghost sums of the cells its packets hold, and that
+the redundant copies agree, as k-induction of depth two with lemmas on the run
+and the stand-ins. The lemmas are harness-only immediate assertions named
+``lemma_*`` that read unit registers, so they have no concurrent twin. From
+the counterexamples of its induction step we made the lemmas on pushout's
+figures exact. The candidate's O - R equals admission's, less the victim
+whose answer is due in the same class. While a decision or run stands, a
+victim in flight has its O - R after the victim and its gain from admission's
+figure. Its victim select is one-hot. With those, the induction step gave no
+answer within the limit. In a diagnostic run (not a proof, because it
+assumes the counter lemmas in the cycle it checks), the other lemmas were
+inductive given the counter lemmas, so the open part is the counter relations
+themselves. The bound of the counts depends on the whole fit rule, because a
+run admits its arrival only once the shortfall is met. The task is a known
+issue.
+
+``fit_unfit`` checks the whole rule on the whole harness against the queue
+manager stand-in, bounded at 19 steps, because that depth finishes within
+about five minutes on a loaded machine. In a trial run, bmc3 finished step 19
+after 165 seconds and did not finish step 20 in the next four minutes. ``fit_reach``
+reaches its refusal and admission only at step 25, so ``fit_unfit`` does not
+reach a refusal after a run. ``fit_keeps`` and ``fit_start`` check the same
+rule from the side of the run on the real queue manager.
 
 Progress
 ~~~~~~~~

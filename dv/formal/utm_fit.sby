@@ -91,7 +91,7 @@ run_reach: chformal -assert -remove t:$check c:reach_run %d
 keeps: chformal -assert -remove t:$check c:u_props.fit_refused_keeps_all c:u_props.fit_evict_for_arrival %u %d
 start: chformal -assert -remove t:$check c:u_props.fit_start_for_arrival %d
 unfit: chformal -assert -remove t:$check c:u_props.fit_unfit_refused %d
-counts: chformal -assert -remove t:$check c:u_props.fit_counts_bounded c:u_props.lemma_* %u c:u_props.lemma_decide c:u_props.lemma_deficit %u %d
+counts: chformal -assert -remove t:$check c:u_props.fit_counts_bounded c:u_props.lemma_* %u %d
 reach: chformal -assert -remove t:$check c:u_props.reach_fit %d
 # Each task must keep exactly the assertions it names
 decide_state: select -assert-count 4 t:$check r:FLAVOR=assert %i
@@ -109,7 +109,7 @@ keeps: select -assert-count 2 c:u_props.fit_*
 start: select -assert-count 1 c:u_props.fit_*
 unfit: select -assert-count 1 c:u_props.fit_*
 counts: select -assert-count 1 c:u_props.fit_*
-counts: select -assert-count 13 c:u_props.lemma_*
+counts: select -assert-count 15 c:u_props.lemma_*
 reach: select -assert-count 1 c:u_props.reach_*
 
 [files]

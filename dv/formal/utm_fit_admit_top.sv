@@ -19,7 +19,7 @@ module utm_fit_admit_top
     input logic       pop_done,
     input queue_t     pop_queue,
     input pkt_cells_t pop_cells,
-    input count_t     cell_count [NumQueues],
+    input count_t     cell_count[NumQueues],
 
     // Credits of released and discarded packets
     input logic       release_valid,
@@ -274,11 +274,9 @@ module utm_fit_admit_top
   logic [NumClasses-1:0] lower;
 
   always_comb begin
-    margin = shared_free(u_admit.pool, cls.occupancy) + evictable_space(
-        u_admit.pool, cls.occupancy, cls.in_flight, u_admit.arrival_class
-    ) - shared_need(
-        u_admit.pool, cls.occupancy, u_admit.arrival_class, u_admit.arrival_cells
-    );
+    margin = shared_free(u_admit.pool, cls.occupancy) +
+        evictable_space(u_admit.pool, cls.occupancy, cls.in_flight, u_admit.arrival_class) -
+        shared_need(u_admit.pool, cls.occupancy, u_admit.arrival_class, u_admit.arrival_cells);
     for (int k = 0; k < NumClasses; k++) begin
       lower[k] = (class_t'(k) < u_admit.arrival_class) && !u_admit.pool[k].lossless;
     end
@@ -300,7 +298,7 @@ module utm_fit_admit_top
       if (adm.req_valid && adm.req_ready) begin
         pending <= 1'b1;
         pending_started <= 1'b0;
-        end else if (adm.resp_valid) begin
+      end else if (adm.resp_valid) begin
         pending <= 1'b0;
       end
       if (po.start) begin
@@ -445,17 +443,16 @@ module utm_fit_admit_top
 
   always_comb begin
     free_ghost = shared_free(u_admit.pool, cls.occupancy);
-    evictable_now = evictable_space(u_admit.pool, cls.occupancy, cls.in_flight,
-                                    u_admit.arrival_class);
-    evictable_before = evictable_space(u_admit.pool, cls.occupancy, in_flight_q,
-                                       u_admit.arrival_class);
+    evictable_now =
+        evictable_space(u_admit.pool, cls.occupancy, cls.in_flight, u_admit.arrival_class);
+    evictable_before =
+        evictable_space(u_admit.pool, cls.occupancy, in_flight_q, u_admit.arrival_class);
     evictable_late = evictable_space(u_admit.pool, cls.occupancy, late_q, u_admit.arrival_class);
     decide_ok = '1;
     if (u_admit.state == StateDecide) begin
       decide_ok[0] = pool_t'(u_admit.free_space) == free_ghost;
-      decide_ok[1] = pool_t'(u_admit.need) == shared_need(
-          u_admit.pool, cls.occupancy, u_admit.arrival_class, u_admit.arrival_cells
-      );
+      decide_ok[1] = pool_t'(u_admit.need) ==
+          shared_need(u_admit.pool, cls.occupancy, u_admit.arrival_class, u_admit.arrival_cells);
       decide_ok[2] = pool_t'(u_admit.reach) + pool_t'(u_admit.fold_pop) +
           pool_t'(u_admit.fold_link) + pool_t'(u_admit.fold_late) +
           pool_t'(u_admit.fold_late_link) == free_ghost + evictable_now;

@@ -7,24 +7,24 @@ module utm_fit_pushout_top
     input logic rst_n,
 
     // Admission stand-in: requests, decisions, shortfalls and class figures
-    input logic                           accept,
-    input logic                           run_start,
-    input count_t                         run_deficit,
-    input logic        [NumClasses-1:0]   lower_classes,
-    input logic                           move,
-    input excess_t     [NumClasses-1:0]   new_excess,
-    input class_t      [ NumQueues-1:0]   new_map,
+    input logic                     accept,
+    input logic                     run_start,
+    input count_t                   run_deficit,
+    input logic    [NumClasses-1:0] lower_classes,
+    input logic                     move,
+    input excess_t [NumClasses-1:0] new_excess,
+    input class_t  [ NumQueues-1:0] new_map,
 
     // Queue manager stand-in
-    input logic         unlink_ready,
-    input logic         unlink_take,
-    input cell_t        victim_first,
-    input cell_t        victim_last,
-    input len_t         victim_length,
-    input logic [NumQueues-1:0] nonempty,
-    input cell_t        tail        [NumQueues],
-    input len_t         tail_length [NumQueues],
-    input count_t       pkt_count   [NumQueues],
+    input logic                   unlink_ready,
+    input logic                   unlink_take,
+    input cell_t                  victim_first,
+    input cell_t                  victim_last,
+    input len_t                   victim_length,
+    input logic   [NumQueues-1:0] nonempty,
+    input cell_t                  tail         [NumQueues],
+    input len_t                   tail_length  [NumQueues],
+    input count_t                 pkt_count    [NumQueues],
 
     // Buffer manager
     input logic splice_ready
@@ -317,10 +317,10 @@ module utm_fit_pushout_top
     end
   end
 
-  logic control_ok;
-  logic victim_ok;
-  logic candidate_ok;
-  logic deficit_ok;
+  logic  control_ok;
+  logic  victim_ok;
+  logic  candidate_ok;
+  logic  deficit_ok;
   pool_t victim_excess;
   pool_t victim_gain;
 
@@ -376,8 +376,8 @@ module utm_fit_pushout_top
     if (u_pushout.run) begin
       deficit_ok = (pool_t'(u_pushout.deficit) == remaining) && (remaining > 0);
       if (answering) begin
-        deficit_ok &= (pool_t'(u_pushout.deficit_after) ==
-                       remaining - min_pool(pool_t'({1'b0, u_pushout.victim_cells}), victim_gain)) &&
+        deficit_ok &= (pool_t'(u_pushout.deficit_after) == remaining -
+                       min_pool(pool_t'({1'b0, u_pushout.victim_cells}), victim_gain)) &&
             (u_pushout.victim_fits == (u_pushout.deficit_after <= 0));
       end
     end

@@ -291,7 +291,8 @@ module utm_formal_props
                                                cells_of(qstate.tail_length[u_pushout.victim_queue]))
         ));
     stand_ins_ok[13] = !(u_pushout.staging || u_pushout.outstanding) ||
-        (u_pushout.victim_class == cls.queue_class[u_pushout.victim_queue]);
+        ((u_pushout.victim_class == cls.queue_class[u_pushout.victim_queue]) &&
+         (u_pushout.victim_select == (NumClasses'(1) << u_pushout.victim_class)));
     stand_ins_ok[14] = !u_pushout.candidate_found || !deciding ||
         (u_pushout.candidate_class == cls.queue_class[u_pushout.candidate_queue]);
     stand_ins_ok[15] = (u_pushout.outstanding ==
@@ -376,9 +377,10 @@ module utm_formal_props
   always_comb begin
     decide_ok = 1'b1;
     if (((u_admit.state == 3'd1) || (u_admit.state == 3'd3)) && u_pushout.candidate_found) begin
-      decide_ok = pool_t'(u_pushout.candidate_excess) <=
+      decide_ok = pool_t'(u_pushout.candidate_excess) ==
           pool_t'(u_admit.u_counters.excess[u_pushout.candidate_class]) -
-          ((u_pushout.credited && (u_pushout.victim_class == u_pushout.candidate_class)) ?
+          ((u_pushout.outstanding && !u_pushout.staging &&
+            (u_pushout.victim_class == u_pushout.candidate_class)) ?
            pool_t'({1'b0, u_pushout.victim_cells}) : '0);
     end
     if (u_admit.state == 3'd1) begin
@@ -395,6 +397,15 @@ module utm_formal_props
       decide_ok &= pool_t'(u_pushout.excess_after) <=
           pool_t'(u_admit.u_counters.excess[u_pushout.victim_class]) -
           pool_t'({1'b0, u_pushout.victim_cells});
+    end
+    // While a decision or run stands, nothing but the victim in flight moves
+    // the class figures pushout judged it by
+    if (u_pushout.outstanding && ((u_admit.state == 3'd1) || (u_admit.state == 3'd3))) begin
+      decide_ok &= (pool_t'(u_pushout.excess_after) ==
+                    pool_t'(u_admit.u_counters.excess[u_pushout.victim_class]) -
+                    pool_t'({1'b0, u_pushout.victim_cells})) &&
+          (pool_t'(u_pushout.victim_gain) ==
+           max_pool('0, pool_t'(u_admit.u_counters.excess[u_pushout.victim_class])));
     end
     if (u_admit.state == 3'd2) begin
       decide_ok &= (u_admit.u_counters.total_charge_enable == u_admit.admit_q) &&

@@ -32,6 +32,7 @@ module utm_admit_sva
     input pkt_cells_t credit_cells,
     input logic run_done,
     input logic decide,
+    input logic start,
     input logic [NumClasses-1:0] victim_classes,
     input logic link_done,
     input queue_t link_queue,
@@ -198,6 +199,56 @@ module utm_admit_sva
   a_decide_view_still :
   assert property (@(posedge clk) disable iff (!rst_n) decide |-> &view_still && !unlink_done);
 
+  // The fit rule of a pushout arrival. The cycle after its decision starts a
+  // run or answers, and the arrival is refused exactly when the free space F
+  // and the evictable space E(c) of the decision cycle are less than its need
+  // s. A refusal starts no run, so the speculative unlink is not confirmed.
+  logic signed [CountWidth+5:0] margin;
+  logic decide_fits;
+  logic started;
+
+  always_comb begin
+    logic signed [CountWidth+5:0] room;
+    margin = (CountWidth + 6)'(NumCells);
+    for (int k = 0; k < NumClasses; k++) begin
+      logic signed [CountWidth+5:0] held;
+      logic signed [CountWidth+5:0] moving;
+      logic signed [CountWidth+5:0] claim;
+      logic signed [CountWidth+5:0] reserve;
+      held = (CountWidth + 6)'(occupancy[k]);
+      moving = (CountWidth + 6)'(in_flight[k]);
+      reserve = (CountWidth + 6)'(pool[k].reserve);
+      claim = reserve;
+      if (pool[k].lossless) claim += (CountWidth + 6)'(pool[k].headroom);
+      margin -= held > claim ? held : claim;
+      if (k < int'(arrival_class) && !pool[k].lossless) begin
+        margin += (held > reserve ? held - reserve : '0) - (moving > reserve ? moving - reserve : '0);
+      end
+    end
+    room = (CountWidth + 6)'(pool[arrival_class].reserve) -
+        (CountWidth + 6)'(occupancy[arrival_class]);
+    margin -= (CountWidth + 6)'(arrival_cells);
+    if (room > 0)
+      margin += room < (CountWidth + 6)'(arrival_cells) ? room : (CountWidth + 6)'(arrival_cells);
+  end
+
+  always_ff @(posedge clk) begin
+    decide_fits <= margin >= 0;
+    if (!rst_n || accept) started <= 1'b0;
+    else if (start) started <= 1'b1;
+  end
+
+  a_decide_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   decide |=> resp_valid != start && (start || resp_admit) == decide_fits);
+  a_start_after_decide :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> $past(decide));
+  a_refusal_starts_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   resp_valid && !resp_admit |-> !start && !started);
+  a_run_victim_classes :
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> victim_classes == allowed_hold);
+
   // Walk guard: up in the cycle before the first step and in every step, and
   // never otherwise. A queue's class changes at the end of the cycle after the
   // step that reads it, so the guard must have named that queue in the step and
@@ -284,6 +335,7 @@ bind utm_admit utm_admit_sva u_admit_sva (
     .credit_cells   (po.credit_cells),
     .run_done       (po.done),
     .decide         (po.decide),
+    .start          (po.start),
     .victim_classes (po.victim_classes),
     .link_done      (qstate.link_done),
     .link_queue     (qstate.link_queue),

@@ -115,6 +115,10 @@ module utm_pushout_sva
                    unconfirmed |-> unlink_done && !unlink_accepted && !credit_valid);
   a_credit_in_run :
   assert property (@(posedge clk) disable iff (!rst_n) credit_valid |-> run);
+  a_unlink_for_request :
+  assert property (@(posedge clk) disable iff (!rst_n) unlink_valid |-> decide || start || run);
+  a_credit_lower :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_valid |-> victim_classes[credit_class]);
 
   // Shortfall of the run from admission's own figures: each victim returns
   // min(cells, O - R) of its class as admission holds them before the credit
