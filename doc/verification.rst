@@ -844,20 +844,29 @@ of it (``a_decide_view_still``).
 queue manager stand-in and the free scheduler and dequeue stand-ins. It asserts
 that the counters stay within the buffer, that every class's occupancy and
 in-flight count equal the ghost sums of the cells its packets hold, and that
-the redundant copies agree, as k-induction of depth two with lemmas on the run
-and the stand-ins. The lemmas are harness-only immediate assertions named
-``lemma_*`` that read unit registers, so they have no concurrent twin. From
-the counterexamples of its induction step we made the lemmas on pushout's
-figures exact. The candidate's O - R equals admission's, less the victim
-whose answer is due in the same class. While a decision or run stands, a
-victim in flight has its O - R after the victim and its gain from admission's
-figure. Its victim select is one-hot. With those, the induction step gave no
-answer within the limit. In a diagnostic run (not a proof, because it
-assumes the counter lemmas in the cycle it checks), the other lemmas were
-inductive given the counter lemmas, so the open part is the counter relations
-themselves. The bound of the counts depends on the whole fit rule, because a
-run admits its arrival only once the shortfall is met. The task is a known
-issue.
+the redundant copies agree, as a k-induction of depth one with lemmas on the
+run and the stand-ins. The lemmas are harness-only immediate assertions named
+``lemma_*`` that read unit registers, so they have no concurrent twin. We took
+new lemmas from the counterexamples of its induction step one at a time:
+
+* the candidate's O - R equals admission's, less a credited victim of the same
+  class, and a victim that the queue manager will take or has taken has its
+  O - R after the victim and its gain from admission's figure while a decision
+  or run stands (a refused victim may come from an empty queue, so its figures
+  are free),
+* the victim select is one-hot,
+* the charge and credit enables of the counters are split by the state in
+  which admission sets them.
+
+The step still finds a state that no run reaches: a pop outcome whose class,
+taken at its grant, differs from the map after a walk step moved its queue in
+the pop's descriptor cycle. So the task ends undecided after about 15 seconds.
+At depth two, before the enable lemmas and the exception for refused victims,
+the step gave no answer in ten minutes. In a diagnostic run of
+depth two (not a proof, because it assumes the counter relations in the cycle
+it checks), the other lemmas were inductive given the counter relations. The
+bound of the counts depends on the whole fit rule, because a run admits its
+arrival only once the shortfall is met. The task is a known issue.
 
 ``fit_unfit`` checks the whole rule on the whole harness against the queue
 manager stand-in, bounded at 19 steps, because that depth finishes within
@@ -930,21 +939,21 @@ of ``make formal`` on the final tree was started on two cores (``FORMAL_JOBS=2``
 under ``taskset -c 0,1``) but stopped after four minutes, because the machine
 was loaded by other jobs (load average about 40 on eight cores) and the tasks
 ran four to five times slower than on a quiet core, so the run would not have
-ended in time. The rows of ``order_rules`` and ``fit_counts`` come from their
-own make targets on the final tree under the same load. The six progress rows
+ended in time. The row of ``order_rules`` comes from its own make target on
+the final tree under the same load. The rows of the split fit tasks,
+``fit_counts`` and ``fit_unfit`` come from their own make targets, two at a
+time, on a machine with a load average of about 16, and are marked "final". The six progress rows
 are from runs of their tasks after refused pops were counted, on a machine
 with a load average of about 23, and are also marked "final". The rows marked
 "earlier" are from the last full run, with four tasks at a time on a quiet
 machine, on the tree before the stand-in. Their harness differs from the final
 tree only by logic outside their cone (the stand-in and the fit lemmas sit
 behind defines that these tasks do not set, and the stand-in's checker feeds
-only ``order_rules``), but they were not run again. ``order_count`` and ``fit_unfit`` were run as single sby tasks during
-this work and not in ``make formal``, and were stopped by hand: ``abc pdr`` on
-``order_count`` after about five minutes without an answer, and bmc3 on
-``fit_unfit`` at step 18, which it reached in 38 seconds on a quiet core with
-each step taking two to three times the one before. Their make targets run to
-the limit of 840 seconds. A task that does not end with a pass gets no
-processor figure, and ``fit_counts`` ended undecided after 5 seconds.
+only ``order_rules``), but they were not run again. ``order_count`` was run as
+a single sby task and not in ``make formal``, and ``abc pdr`` was stopped by
+hand after about five minutes without an answer. Its make target runs to the
+limit of 840 seconds. A task that does not end with a pass gets no processor
+figure, and ``fit_counts`` ended undecided after 14 seconds.
 
 .. table:: Proof tasks of ``make formal``
 
@@ -981,14 +990,32 @@ processor figure, and ``fit_counts`` ended undecided after 5 seconds.
    pushout_apart         Victims neither written nor read, and     BMC          24     pass                39         earlier
                          the tail of their queue
    pushout_reach         An eviction                               reach        22     reached at step 21  16         earlier
+   fit_decide_state      Admission's pools, map copies, control    k-induction  none   pass                4          final
+                         state and counter enables
+   fit_decide_sums       F, s, the total check and the parts of    k-induction  none   pass                8          final
+                         the reach in the decision cycle
+   fit_decide_margin     The reach and its folds add up to         k-induction  none   pass                5          final
+                         F + E(c)
+   fit_decide            Refused exactly when F + E(c) < s, no     k-induction  none   pass                13         final
+                         run for a refusal, victim classes,
+                         admission alone
+   fit_decide_reach      A refusal for want of room and a run      reach        22     reached at step 20  22         final
+                         start
+   fit_run               Unlinks only for a request, confirmed     k-induction  none   pass                2          final
+                         only in a run, lower victims, the run
+                         ends on the victim that meets the
+                         shortfall, pushout alone
+   fit_run_reach         A run ending on its second victim and an  reach        16     reached at step 12  2          final
+                         unconfirmed speculative unlink
+   fit_counts            Counters within the buffer and equal to   k-induction  none   undecided           \-         final
+                         the ghost sums, against the stand-in,
+                         with the lemmas
+   fit_unfit             An arrival that cannot fit is refused,    BMC          19     pass                72         final
+                         against the stand-in
    fit_keeps             A refused arrival evicts nothing,         BMC          36     pass                11         earlier
                          evictions only for an arrival
    fit_start             A run starts only when the arrival fits   BMC          21     pass                55         earlier
                          with evictions
-   fit_unfit             An arrival that cannot fit is refused,    BMC          26     step 18 of 26       \-         single
-                         against the stand-in
-   fit_counts            Class counters within the buffer,         k-induction  none   undecided           \-         final
-                         against the stand-in, with the lemmas
    fit_reach             A refusal and an admission after a run    reach        26     reached at step 25  41         earlier
    progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                8          final
                          quantum 64 bytes (N = 10)
@@ -1003,12 +1030,13 @@ processor figure, and ``fit_counts`` ended undecided after 5 seconds.
    ====================  ========================================  ===========  =====  ==================  =========  ========
 
 The processor seconds of the tasks that end on their own add up to about
-1,900, with the progress rows as measured under load, and the two tasks that
-run to their limit add about 1,800 with the minute that sby is given to stop.
-On two cores that is at least 31 minutes, above the 25 that CI can spend on formal on a two-core machine, and on eight
-cores the 900 seconds of a task at its limit set the length of the run. Until
-those tasks close, ``make formal`` therefore takes about 15 minutes on eight
-quiet cores and more than half an hour on two. ``fit_start`` runs to 21 steps,
+2,000, with the progress and fit rows as measured under load, and
+``order_count``, which runs to its limit, adds about 900 with the minute that
+sby is given to stop. On two cores that is about 25 minutes, the most that CI
+can spend on formal on a two-core machine, and on eight cores the 900 seconds
+of ``order_count`` set the length of the run. Until it closes, ``make formal``
+therefore takes about 15 minutes on eight quiet cores. These totals are sums
+of the rows, not a measured run of the target. ``fit_start`` runs to 21 steps,
 fewer than the 26 at which ``fit_reach`` sees its events, so its depth does not
 show that it reaches a refusal.
 

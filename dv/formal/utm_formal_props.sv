@@ -377,11 +377,14 @@ module utm_formal_props
   always_comb begin
     decide_ok = 1'b1;
     if (((u_admit.state == 3'd1) || (u_admit.state == 3'd3)) && u_pushout.candidate_found) begin
-      decide_ok = pool_t'(u_pushout.candidate_excess) ==
-          pool_t'(u_admit.u_counters.excess[u_pushout.candidate_class]) -
-          ((u_pushout.outstanding && !u_pushout.staging &&
-            (u_pushout.victim_class == u_pushout.candidate_class)) ?
-           pool_t'({1'b0, u_pushout.victim_cells}) : '0);
+      // A refused victim's figures may come from an empty queue, and the
+      // candidate taken with them is not offered.
+      decide_ok = (u_pushout.outstanding && !u_pushout.staging && !u_pushout.credited &&
+                   (u_pushout.victim_class == u_pushout.candidate_class)) ||
+          (pool_t'(u_pushout.candidate_excess) ==
+           pool_t'(u_admit.u_counters.excess[u_pushout.candidate_class]) -
+           ((u_pushout.credited && (u_pushout.victim_class == u_pushout.candidate_class)) ?
+            pool_t'({1'b0, u_pushout.victim_cells}) : '0));
     end
     if (u_admit.state == 3'd1) begin
       decide_ok &= (u_admit.u_counters.apply_enable == '0) &&
@@ -391,16 +394,18 @@ module utm_formal_props
                                  pool_t'(NumCells)));
     end
     decide_ok &= !u_pushout.requested && (u_pushout.victim_gain >= 0) &&
-        (!(u_pushout.staging || u_pushout.credited) || (u_pushout.victim_within_gain ==
+        (!((u_pushout.staging && u_qmgr.stage_allowed) || u_pushout.credited) ||
+         (u_pushout.victim_within_gain ==
          (pool_t'({1'b0, u_pushout.victim_cells}) <= pool_t'(u_pushout.victim_gain))));
-    if (u_pushout.staging || u_pushout.credited) begin
+    if ((u_pushout.staging && u_qmgr.stage_allowed) || u_pushout.credited) begin
       decide_ok &= pool_t'(u_pushout.excess_after) <=
           pool_t'(u_admit.u_counters.excess[u_pushout.victim_class]) -
           pool_t'({1'b0, u_pushout.victim_cells});
     end
     // While a decision or run stands, nothing but the victim in flight moves
     // the class figures pushout judged it by
-    if (u_pushout.outstanding && ((u_admit.state == 3'd1) || (u_admit.state == 3'd3))) begin
+    if (((u_pushout.staging && u_qmgr.stage_allowed) || u_pushout.credited) &&
+        ((u_admit.state == 3'd1) || (u_admit.state == 3'd3))) begin
       decide_ok &= (pool_t'(u_pushout.excess_after) ==
                     pool_t'(u_admit.u_counters.excess[u_pushout.victim_class]) -
                     pool_t'({1'b0, u_pushout.victim_cells})) &&
@@ -556,7 +561,15 @@ module utm_formal_props
                             (!(u_pushout.staging || u_pushout.credited) ||
                              po.victim_classes[u_pushout.victim_class]) &&
                             (u_admit.u_counters.victim_enable ==
-                             ((u_admit.state == 3'd3) ? u_admit.arrival_lower : '0)));
+                             ((u_admit.state == 3'd3) ? u_admit.arrival_lower : '0)) &&
+                            ((u_admit.u_counters.charge_now | u_admit.u_counters.charge_at_end) ==
+                             u_admit.u_counters.charge_enable) &&
+                            ((u_admit.u_counters.apply_now | u_admit.u_counters.apply_at_end) ==
+                             u_admit.u_counters.apply_enable) &&
+                            ((u_admit.u_counters.charge_now == '0) || (u_admit.state == 3'd2)) &&
+                            ((u_admit.u_counters.charge_at_end == '0) || (u_admit.state == 3'd3)) &&
+                            ((u_admit.u_counters.apply_at_end == '0) || (u_admit.state == 3'd3)) &&
+                            ((u_admit.u_counters.apply_now == '0) || (u_admit.state != 3'd3)));
       lemma_stand_ins :
       assert ((u_deq.count <= 2'd1) &&
                                 (3'(u_ingress.count) + 3'(u_ingress.requesting || u_ingress.waiting) <=
