@@ -824,6 +824,12 @@ Four lemmas on pushout's registers against the stand-ins (its control state,
 the victim in flight, the candidate and the shortfall) close the induction at
 depth three.
 
+On a copy of pushout whose confirm was always high, ``fit_run`` was no longer
+proved: its induction step failed on ``fit_run_confirm_in_run``. On a copy of
+admission that started a run whenever an arrival did not fit the free space,
+``fit_decide`` failed the same way on ``fit_decide_exact``. These copies were
+deliberate test bugs for this check and are not in the mutant table.
+
 ``fit_decide_reach`` and ``fit_run_reach`` show that the stand-ins allow the
 events the proofs are about. The first reaches a refusal for want of room and
 a run start, the second a run that ends on its second victim and a speculative
