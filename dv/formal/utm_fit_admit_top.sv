@@ -218,9 +218,9 @@ module utm_fit_admit_top
       .pause_tx      (pause_tx)
   );
 
-  // Counters within the buffer and their copies in agreement, which the counts
-  // task proves for admission and pushout together with the queue manager
-  // stand-in. Without them a free walk or credit could wrap one copy and not
+  // Counters within the buffer and their copies in agreement. The counts task
+  // states these for admission and pushout together, but its induction is not
+  // yet closed. Without them a free walk or credit could wrap one copy and not
   // another.
   typedef logic signed [CountWidth+3:0] tally_t;
 
