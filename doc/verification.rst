@@ -875,11 +875,12 @@ bound of the counts depends on the whole fit rule, because a run admits its
 arrival only once the shortfall is met. The task is a known issue.
 
 ``fit_unfit`` checks the whole rule on the whole harness against the queue
-manager stand-in, bounded at 19 steps, because that depth finishes within
-about five minutes on a loaded machine. In a trial run, bmc3 finished step 19
-after 165 seconds and did not finish step 20 in the next four minutes. ``fit_reach``
-reaches its refusal and admission only at step 25, so ``fit_unfit`` does not
-reach a refusal after a run. ``fit_keeps`` and ``fit_start`` check the same
+manager stand-in, bounded at 20 steps. That depth took 197 seconds of wall
+time on a machine with a load average of about 24, and bmc3 takes two to three
+times as long for each step as for the one before, so 21 steps would not fit
+in about five minutes. 21 steps were not tried. ``fit_reach`` reaches its
+refusal and admission only at step 25, so ``fit_unfit`` does not reach a
+refusal after a run. ``fit_keeps`` and ``fit_start`` check the same
 rule from the side of the run on the real queue manager.
 
 Progress
@@ -1016,7 +1017,7 @@ figure, and ``fit_counts`` ended undecided after 14 seconds.
    fit_counts            Counters within the buffer and equal to   k-induction  none   undecided           \-         final
                          the ghost sums, against the stand-in,
                          with the lemmas
-   fit_unfit             An arrival that cannot fit is refused,    BMC          19     pass                72         final
+   fit_unfit             An arrival that cannot fit is refused,    BMC          20     pass                148        final
                          against the stand-in
    fit_keeps             A refused arrival evicts nothing,         BMC          36     pass                11         earlier
                          evictions only for an arrival
@@ -1036,7 +1037,7 @@ figure, and ``fit_counts`` ended undecided after 14 seconds.
    ====================  ========================================  ===========  =====  ==================  =========  ========
 
 The processor seconds of the tasks that end on their own add up to about
-2,000, with the progress and fit rows as measured under load, and
+2,100, with the progress and fit rows as measured under load, and
 ``order_count``, which runs to its limit, adds about 900 with the minute that
 sby is given to stop. On two cores that is about 25 minutes, the most that CI
 can spend on formal on a two-core machine, and on eight cores the 900 seconds

@@ -31,7 +31,7 @@ decide_reach: depth 22
 run_reach: mode bmc
 run_reach: depth 16
 unfit: mode bmc
-unfit: depth 19
+unfit: depth 20
 keeps: mode bmc
 keeps: depth 36
 start: mode bmc
