@@ -442,8 +442,8 @@ runs build the same testbench at the formal size.
             the view of the accept cycle)
    P3       qmgr_unit, qmgr_unit_small (an unlink right behind a pop of one to three
             packets)
-   W1       map_walk_offsets, admit_unit (walk steps around a pop). The proofs
-            ``fit_unfit`` and ``fit_counts`` would cover it but do not finish.
+   W1       map_walk_offsets, admit_unit (walk steps around a pop). The proof
+            ``fit_counts`` would cover it but does not finish.
    R1       sched_unit, sched_unit_small (``refuse_all``, ``refuse_round``)
    R2       not covered: no test checks the decision window across a refused pop
    R3       sched_unit (``refuse``, with a strict class among the refusals)
@@ -862,16 +862,19 @@ new lemmas from the counterexamples of its induction step one at a time:
   are free),
 * the victim select is one-hot,
 * the charge and credit enables of the counters are split by the state in
-  which admission sets them.
+  which admission sets them,
+* a pop in its descriptor cycle was granted past the two queues that the map
+  walk guarded in the cycle before, and the walk moves a queue only in a step
+  after the first or in the settle cycle.
 
-The step still finds a state that no run reaches: a pop outcome whose class,
-taken at its grant, differs from the map after a walk step moved its queue in
-the pop's descriptor cycle. So the task ends undecided after about 15 seconds.
-At depth two, before the enable lemmas and the exception for refused victims,
-the step gave no answer in ten minutes. In a diagnostic run of
-depth two (not a proof, because it assumes the counter relations in the cycle
-it checks), the other lemmas were inductive given the counter relations. The
-bound of the counts depends on the whole fit rule, because a run admits its
+Before the last of these the step found a state that no run reaches, a pop
+outcome whose class differed from the map after the walk moved its queue in
+the pop's descriptor cycle, and the task ended undecided after about 15
+seconds. With it the step gave no answer within the limit of 840 seconds. At
+depth two, before the enable lemmas, the step gave no answer in ten minutes.
+In a diagnostic run of depth two (not a proof, because it assumes the counter
+relations in the cycle it checks), the lemmas other than the counter relations
+were inductive given those relations. The bound of the counts depends on the whole fit rule, because a run admits its
 arrival only once the shortfall is met. The task is a known issue.
 
 ``fit_unfit`` checks the whole rule on the whole harness against the queue
@@ -960,7 +963,7 @@ only ``order_rules``), but they were not run again. ``order_count`` was run as
 a single sby task and not in ``make formal``, and ``abc pdr`` was stopped by
 hand after about five minutes without an answer. Its make target runs to the
 limit of 840 seconds. A task that does not end with a pass gets no processor
-figure, and ``fit_counts`` ended undecided after 14 seconds.
+figure.
 
 .. table:: Proof tasks of ``make formal``
 
@@ -1014,7 +1017,7 @@ figure, and ``fit_counts`` ended undecided after 14 seconds.
                          shortfall, pushout alone
    fit_run_reach         A run ending on its second victim and an  reach        16     reached at step 12  2          final
                          unconfirmed speculative unlink
-   fit_counts            Counters within the buffer and equal to   k-induction  none   undecided           \-         final
+   fit_counts            Counters within the buffer and equal to   k-induction  none   no answer           \-         final
                          the ghost sums, against the stand-in,
                          with the lemmas
    fit_unfit             An arrival that cannot fit is refused,    BMC          20     pass                148        final
@@ -1037,12 +1040,13 @@ figure, and ``fit_counts`` ended undecided after 14 seconds.
    ====================  ========================================  ===========  =====  ==================  =========  ========
 
 The processor seconds of the tasks that end on their own add up to about
-2,100, with the progress and fit rows as measured under load, and
-``order_count``, which runs to its limit, adds about 900 with the minute that
-sby is given to stop. On two cores that is about 25 minutes, the most that CI
-can spend on formal on a two-core machine, and on eight cores the 900 seconds
-of ``order_count`` set the length of the run. Until it closes, ``make formal``
-therefore takes about 15 minutes on eight quiet cores. These totals are sums
+2,100, with the progress and fit rows as measured under load, and the two
+tasks that run to their limit, ``order_count`` and ``fit_counts``, add about
+1,800 with the minute that sby is given to stop. On two cores that is at least
+32 minutes, above the 25 that CI can spend on formal on a two-core machine,
+and on eight cores the 900 seconds of a task at its limit set the length of
+the run. Until those tasks close, ``make formal`` therefore takes about 15
+minutes on eight quiet cores and more than half an hour on two. These totals are sums
 of the rows, not a measured run of the target. ``fit_start`` runs to 21 steps,
 fewer than the 26 at which ``fit_reach`` sees its events, so its depth does not
 show that it reaches a refusal.

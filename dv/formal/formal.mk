@@ -11,8 +11,8 @@ FORMAL_TASKS := $(foreach group,$(FORMAL_GROUPS),$(addprefix $(group)/,$(call fo
 FORMAL_TARGETS := $(addprefix formal-,$(subst /,-,$(FORMAL_TASKS)))
 
 # The longest tasks start first, in this order, so that none of them starts last
-FORMAL_LONGEST := formal-order-count formal-progress-bound_queue formal-order-queues \
-  formal-progress-bound_class formal-order-rules formal-fit-unfit
+FORMAL_LONGEST := formal-order-count formal-fit-counts formal-progress-bound_queue \
+  formal-order-queues formal-progress-bound_class formal-order-rules formal-fit-unfit
 FORMAL_FIRST := $(foreach target,$(FORMAL_LONGEST),$(filter $(target),$(FORMAL_TARGETS)))
 
 .PHONY: formal $(FORMAL_TARGETS)

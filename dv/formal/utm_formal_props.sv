@@ -260,6 +260,7 @@ module utm_formal_props
   // Stand-in and pushout registers that agree with one another, legal lengths,
   // and queues of one to MaxPktCells cells a packet
   logic [16:0] stand_ins_ok;
+  queue_t guarded_queue;
   logic [NumClasses-1:0] late_ok;
   logic [NumQueues-1:0] lists_ok;
 
@@ -315,7 +316,19 @@ module utm_formal_props
         (!pop.done || u_sched.waiting) &&
         !(pop.done && u_qmgr.stage_valid && !u_qmgr.stage_unlink) &&
         !(pop.valid && u_sched.waiting);
-    stand_ins_ok[11] = !u_admit.walk_apply || (u_admit.state == 3'd6) || (u_admit.state == 3'd7);
+    // A pop in its descriptor cycle was granted past the two queues that the
+    // walk guarded in the cycle before, which was the step before this one, the
+    // guard cycle ahead of the first step, or the last step ahead of the settle
+    // cycle
+    guarded_queue = (u_admit.state == 3'd7) ? queue_t'(NumQueues - 1) :
+        ((u_admit.walk_queue == '0) ? '0 : u_admit.walk_queue - 1'b1);
+    stand_ins_ok[11] = (!u_admit.walk_apply || ((u_admit.state == 3'd6) &&
+                                                (u_admit.walk_queue != '0)) ||
+                        (u_admit.state == 3'd7)) &&
+        !(u_qmgr.stage_valid && !u_qmgr.stage_unlink &&
+          ((u_admit.state == 3'd6) || (u_admit.state == 3'd7)) &&
+          ((u_qmgr.stage_queue == guarded_queue) ||
+           (u_qmgr.stage_queue == queue_t'(guarded_queue + 1'b1))));
     for (int k = 0; k < NumClasses; k++) begin
       late_ok[k] = tally_t'(u_admit.u_counters.in_flight_late[k]) ==
           tally_t'(u_admit.u_counters.in_flight[k]) +
