@@ -783,7 +783,7 @@ free walk step or credit could otherwise wrap one copy and not another. The
 same relations are lemmas of ``fit_counts``.
 
 The induction of ``fit_decide`` needs lemmas on admission's registers. Proved
-together in one induction of depth three they gave no answer in five minutes.
+together in one induction of depth three they gave no answer in four minutes.
 We therefore prove them in a chain of tasks. Each task assumes only what the
 tasks before it prove, so the chain is sound.
 

@@ -77,7 +77,7 @@ opt_clean
 # The decision's lemmas are proved in a chain of tasks, each assuming only what
 # the tasks before it prove: admission's state, then the sums of the decision
 # cycle one by one, then their total, then the properties. Proved together in
-# one induction the same lemmas gave no answer in five minutes.
+# one induction the same lemmas gave no answer in four minutes.
 decide_state: chformal -assert -remove t:$check c:lemma_pool c:lemma_map c:lemma_control c:lemma_enables %u %u %u %d
 decide_sums: chformal -assert2assume c:lemma_pool c:lemma_map c:lemma_control c:lemma_enables
 decide_sums: chformal -assert -remove t:$check c:lemma_decide_* c:lemma_decide_reach %d %d
