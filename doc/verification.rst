@@ -488,8 +488,8 @@ runs build the same testbench at the formal size.
             the view of the accept cycle)
    P3       qmgr_unit, qmgr_unit_small (an unlink right behind a pop of one to three
             packets)
-   W1       map_walk_offsets, admit_unit (walk steps around a pop). The proofs
-            ``fit_unfit`` and ``fit_counts`` would cover it but do not finish.
+   W1       map_walk_offsets, admit_unit (walk steps around a pop). The proof
+            ``fit_counts`` would cover it but does not finish.
    R1       sched_unit, sched_unit_small (``refuse_all``, ``refuse_round``)
    R2       refused_pop_decision, against a count of refusals bounded from the ports (see Limits)
    R3       sched_unit (``refuse``, with a strict class among the refusals)
@@ -910,34 +910,142 @@ the rules induction above state, and with them the induction did not close.
 Fit tasks
 ~~~~~~~~~
 
-``fit_unfit`` and ``fit_counts`` still do not finish. With the stand-in in place
-of the queue manager, bmc3 reached step 18 of ``fit_unfit`` in 38 seconds and
-step 14 of ``fit_counts`` in 52, and each further step took two to three times
-as long as the one before, as with the queue manager. The growth therefore
-comes from admission and pushout themselves, and a bounded proof to 26 steps
-(the depth of ``fit_reach``) stays out of reach. A reach of a refusal and an
-admission after a run of at least two victims was not found by step 35 of a
-run of about 15 minutes with the queue manager, so that depth is unknown.
+The requirement that an arrival which cannot fit evicts nothing is split into
+three proofs, each with a small cone, and a bounded check of the whole. The
+decision proof shows that admission refuses a pushout arrival exactly when its
+own counters say that the free space F and the evictable space E(c) together
+are less than the arrival's need s. The run proof shows that pushout confirms
+an unlink only while a run stands, so a refused arrival evicts nothing. The
+counts proof is to show that the counters the decision reads are the ghost
+sums they stand for.
 
-``fit_counts`` is set up as a k-induction to depth 1 with lemmas on
-admission's counters and the run. They are harness-only immediate assertions
-named ``lemma_*`` that read unit registers, so they have no concurrent twin.
-They state that:
+``fit_decide`` proves admission alone, in ``dv/formal/utm_fit_admit_top.sv``.
+Every unit it talks to is a free stand-in: requests of one to four cells held
+until taken, links, pops and queue cell counts of any size, release and
+discard credits of any class, and pushout victims of the classes admission
+gave it, only while a run stands, with done only on a victim. In the cycle
+after a pushout arrival's decision, the task checks that the run starts or the
+arrival is answered, never both, and that the arrival is admitted or its run
+started exactly when F + E(c) - s is not negative, computed with the ghost
+package's formulas from admission's pools, occupancies and in-flight counts
+in the decision cycle. A refused arrival has started no run. The speculative
+unlink of the decision cycle is confirmed only by a start, so it is refused
+too. The victim classes in the decision and the run are the lossy classes
+below the arrival. For example, with two cells free, a lossy class below
+holding three cells over its reserve, none of them in flight, and a four-cell
+arrival with no reserve left, F + E(c) is five and s is four, so the run
+starts. With one cell over the reserve in place of three, F + E(c) is three
+and the arrival is refused at once.
 
-* each class's occupancy is the cells of its packets that are admitted, being
-  written, queued, handed off, read or evicted and not yet credited, plus its
-  pending credits, and its in-flight cells the same without the queued ones,
-* the redundant copies of the counters (O - R, O - R - H, I - R, the late copy
-  of I, the claims, the pending credits and the total) agree,
-* the pools in use are ones that COMMIT accepts, and the request under
-  decision is the one the ingress waits on,
-* the map walk moves exactly the cells of the queue it reads,
-* a run's shortfall never falls below the arrival's shared need less the free
-  space, and each victim returns no more than it frees.
+The stand-ins keep the counters within the buffer and their redundant copies in
+agreement: O - R, O - R - H, I - R, the late copy of I, the claims and what
+each class keeps, and T as the sum of O. Those are assumptions here, because a
+free walk step or credit could otherwise wrap one copy and not another. The
+same relations are lemmas of ``fit_counts``.
 
-The base case passes. The induction step still finds states that no run
-reaches, the last one with pushout's excess bookkeeping for the victim that
-follows the one in flight, so the task ends undecided and is a known issue.
+The induction of ``fit_decide`` needs lemmas on admission's registers. Proved
+together in one induction of depth three they gave no answer in four minutes.
+We therefore prove them in a chain of tasks. Each task assumes only what the
+tasks before it prove, so the chain is sound.
+
+.. table:: Chain of the decision proof
+
+   ==================  =======================================================
+   Task                Proves, assuming what the tasks above it prove
+   ==================  =======================================================
+   fit_decide_state    The pools are ones that COMMIT accepts, the one-hot and
+                       pushout copies of the map agree with it, the request
+                       under decision has the map's class and a legal size,
+                       the control state agrees with the stand-ins, and the
+                       counter enables agree with the state
+   fit_decide_sums     In the decision cycle: F, s, the total check, and the
+                       three parts of the reach, which are F + E(c) with the
+                       late copy of I of the accept cycle, the links and pops
+                       that the late copy had not yet seen, and the strobes of
+                       the accept cycle
+   fit_decide_margin   The reach and its four folds add up to F + E(c) with I
+                       of the decision cycle
+   fit_decide          The properties above
+   ==================  =======================================================
+
+``fit_run`` proves pushout alone, in ``dv/formal/utm_fit_pushout_top.sv``.
+Admission's stand-in takes a request in an idle cycle, decides it in the next,
+and in the cycle after that either starts a run with any positive shortfall or
+answers. It gives pushout any victim classes and class figures O - R, which
+change only between requests. The one exception is a credited victim, which
+leaves its class at once. The queue manager's stand-in takes an unlink at any
+time, reads confirm in the descriptor cycle and accepts a confirmed unlink at
+its choice, and its queue registers are free. The task proves that pushout
+offers an unlink only in a decision cycle or a run, confirms one only while a
+run stands, confirms and credits only victims of the classes it was given, and
+ends a run only with a credited victim. The run ends with the victim that
+meets the shortfall counted from the start, where every victim counts
+min(cells, max(O - R, 0)) of its class, and with no victim before it.
+Four lemmas on pushout's registers against the stand-ins (its control state,
+the victim in flight, the candidate and the shortfall) close the induction at
+depth three.
+
+On a copy of pushout whose confirm was always high, ``fit_run`` was no longer
+proved: its induction step failed on ``fit_run_confirm_in_run``. On a copy of
+admission that started a run whenever an arrival did not fit the free space,
+``fit_decide`` failed the same way on ``fit_decide_exact``. These copies were
+deliberate test bugs for this check and are not in the mutant table.
+
+``fit_decide_reach`` and ``fit_run_reach`` show that the stand-ins allow the
+events the proofs are about. The first reaches a refusal for want of room and
+a run start, the second a run that ends on its second victim and a speculative
+unlink that goes unconfirmed.
+
+The three compose as follows. An arrival whose F + E(c) is less than s is
+refused by ``fit_decide`` and starts no run. By ``fit_run`` pushout confirms
+no unlink without a run, the speculative one included, and the queue manager
+takes no unconfirmed unlink, a rule of its stand-in that ``order_rules``
+proves on the queue manager to 16 steps. So nothing is evicted for it. ``fit_decide`` assumes pushout's side of the interface, which
+``fit_run`` proves, and the counter relations, which ``fit_counts`` is to
+prove. ``fit_run`` assumes that admission holds its class figures and map
+still from the accept cycle to the answer, except for victims. No task proves
+that rule on admission. The simulated tests check the decision cycle's part
+of it (``a_decide_view_still``).
+
+``fit_counts`` runs admission and pushout against the packet source, the
+queue manager stand-in and the free scheduler and dequeue stand-ins. It asserts
+that the counters stay within the buffer, that every class's occupancy and
+in-flight count equal the ghost sums of the cells its packets hold, and that
+the redundant copies agree, as a k-induction of depth one with lemmas on the
+run and the stand-ins. The lemmas are harness-only immediate assertions named
+``lemma_*`` that read unit registers, so they have no concurrent twin. We took
+new lemmas from the counterexamples of its induction step one at a time:
+
+* the candidate's O - R equals admission's, less a credited victim of the same
+  class, and a victim that the queue manager will take or has taken has its
+  O - R after the victim and its gain from admission's figure while a decision
+  or run stands (a refused victim may come from an empty queue, so its figures
+  are free),
+* the victim select is one-hot,
+* the charge and credit enables of the counters are split by the state in
+  which admission sets them,
+* a pop in its descriptor cycle was granted past the two queues that the map
+  walk guarded in the cycle before, and the walk moves a queue only in a step
+  after the first or in the settle cycle.
+
+Before the last of these the step found a state that no run reaches, a pop
+outcome whose class differed from the map after the walk moved its queue in
+the pop's descriptor cycle, and the task ended undecided after about 15
+seconds. With it the step gave no answer within the limit of 840 seconds. At
+depth two, before the enable lemmas, the step gave no answer in ten minutes.
+In a diagnostic run of depth two (not a proof, because it assumes the counter
+relations in the cycle it checks), the lemmas other than the counter relations
+were inductive given those relations. The bound of the counts depends on the whole fit rule, because a run admits its
+arrival only once the shortfall is met. The task is a known issue.
+
+``fit_unfit`` checks the whole rule on the whole harness against the queue
+manager stand-in, bounded at 20 steps. That depth took 197 seconds of wall
+time on a machine with a load average of about 24, and bmc3 takes two to three
+times as long for each step as for the one before, so 21 steps would not fit
+in about five minutes. 21 steps were not tried. ``fit_reach`` reaches its
+refusal and admission only at step 25, so ``fit_unfit`` does not reach a
+refusal after a run. ``fit_keeps`` and ``fit_start`` check the same
+rule from the side of the run on the real queue manager.
 
 Progress
 ~~~~~~~~
@@ -1038,23 +1146,38 @@ of ``make formal`` on the final tree was started on two cores (``FORMAL_JOBS=2``
 under ``taskset -c 0,1``) but stopped after four minutes, because the machine
 was loaded by other jobs (load average about 40 on eight cores) and the tasks
 ran four to five times slower than on a quiet core, so the run would not have
+<<<<<<< HEAD
 ended in time. The row of ``fit_counts`` comes from its own make target on the
 final tree under the same load. The rows of ``order_queues``,
 ``order_rules``, ``order_count`` and ``order_reach_count`` come from their own
 make targets after the rules were put in one block, on a machine with a load
 average of 14 to 18. The six progress rows
+=======
+ended in time. The row of ``order_rules`` comes from its own make target on
+the final tree under the same load. The rows of the split fit tasks,
+``fit_counts`` and ``fit_unfit`` come from their own make targets, two at a
+time, on a machine with a load average of about 16, and are marked "final". The six progress rows
+>>>>>>> fitsplit
 are from runs of their tasks after refused pops were counted, on a machine
 with a load average of about 23, and are also marked "final". The rows marked
 "earlier" are from the last full run, with four tasks at a time on a quiet
 machine, on the tree before the stand-in. Their harness differs from the final
 tree only by logic outside their cone (the stand-in and the fit lemmas sit
 behind defines that these tasks do not set, and the stand-in's checker feeds
+<<<<<<< HEAD
 only ``order_rules``), but they were not run again. ``fit_unfit`` was run as a
 single sby task during this work and not in ``make formal``, and was stopped
 by hand at step 18, which bmc3 reached in 38 seconds on a quiet core with each
 step taking two to three times the one before. Its make target runs to the
 limit of 840 seconds. A task that does not end with a pass gets no
 processor figure, and ``fit_counts`` ended undecided after 5 seconds.
+=======
+only ``order_rules``), but they were not run again. ``order_count`` was run as
+a single sby task and not in ``make formal``, and ``abc pdr`` was stopped by
+hand after about five minutes without an answer. Its make target runs to the
+limit of 840 seconds. A task that does not end with a pass gets no processor
+figure.
+>>>>>>> fitsplit
 
 .. table:: Proof tasks of ``make formal``
 
@@ -1094,14 +1217,32 @@ processor figure, and ``fit_counts`` ended undecided after 5 seconds.
    pushout_apart         Victims neither written nor read, and     BMC          24     pass                39         earlier
                          the tail of their queue
    pushout_reach         An eviction                               reach        22     reached at step 21  16         earlier
+   fit_decide_state      Admission's pools, map copies, control    k-induction  none   pass                4          final
+                         state and counter enables
+   fit_decide_sums       F, s, the total check and the parts of    k-induction  none   pass                8          final
+                         the reach in the decision cycle
+   fit_decide_margin     The reach and its folds add up to         k-induction  none   pass                5          final
+                         F + E(c)
+   fit_decide            Refused exactly when F + E(c) < s, no     k-induction  none   pass                13         final
+                         run for a refusal, victim classes,
+                         admission alone
+   fit_decide_reach      A refusal for want of room and a run      reach        22     reached at step 20  22         final
+                         start
+   fit_run               Unlinks only for a request, confirmed     k-induction  none   pass                2          final
+                         only in a run, lower victims, the run
+                         ends on the victim that meets the
+                         shortfall, pushout alone
+   fit_run_reach         A run ending on its second victim and an  reach        16     reached at step 12  2          final
+                         unconfirmed speculative unlink
+   fit_counts            Counters within the buffer and equal to   k-induction  none   no answer           \-         final
+                         the ghost sums, against the stand-in,
+                         with the lemmas
+   fit_unfit             An arrival that cannot fit is refused,    BMC          20     pass                148        final
+                         against the stand-in
    fit_keeps             A refused arrival evicts nothing,         BMC          36     pass                11         earlier
                          evictions only for an arrival
    fit_start             A run starts only when the arrival fits   BMC          21     pass                55         earlier
                          with evictions
-   fit_unfit             An arrival that cannot fit is refused,    BMC          26     step 18 of 26       \-         single
-                         against the stand-in
-   fit_counts            Class counters within the buffer,         k-induction  none   undecided           \-         final
-                         against the stand-in, with the lemmas
    fit_reach             A refusal and an admission after a run    reach        26     reached at step 25  41         earlier
    progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                35         final
                          quantum 64 bytes (N = 10)
@@ -1119,6 +1260,7 @@ processor figure, and ``fit_counts`` ended undecided after 5 seconds.
    ====================  ========================================  ===========  =====  ==================  =========  ========
 
 The processor seconds of the tasks that end on their own add up to about
+<<<<<<< HEAD
 2,200, with the progress and order rows as measured under load, and
 ``fit_unfit``, which runs to its limit, adds about 900 with the minute that sby
 is given to stop. On two cores that is at least 26 minutes, above the 25 that
@@ -1127,6 +1269,18 @@ seconds of that task set the length of the run. Until it closes, ``make
 formal`` therefore takes about 15 minutes on eight quiet cores.
 ``fit_start`` runs to 21 steps, fewer than the 26 at which ``fit_reach`` sees
 its events, so its depth does not show that it reaches a refusal.
+=======
+2,100, with the progress and fit rows as measured under load, and the two
+tasks that run to their limit, ``order_count`` and ``fit_counts``, add about
+1,800 with the minute that sby is given to stop. On two cores that is at least
+32 minutes, above the 25 that CI can spend on formal on a two-core machine,
+and on eight cores the 900 seconds of a task at its limit set the length of
+the run. Until those tasks close, ``make formal`` therefore takes about 15
+minutes on eight quiet cores and more than half an hour on two. These totals are sums
+of the rows, not a measured run of the target. ``fit_start`` runs to 21 steps,
+fewer than the 26 at which ``fit_reach`` sees its events, so its depth does not
+show that it reaches a refusal.
+>>>>>>> fitsplit
 
 Cells and queue order stay bounded. The free list runs through the buffer
 manager's link RAM and the packet lists through the queue manager's descriptor

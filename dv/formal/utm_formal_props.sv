@@ -231,6 +231,7 @@ module utm_formal_props
   // Stand-in and pushout registers that agree with one another, legal lengths,
   // and queues of one to MaxPktCells cells a packet
   logic [16:0] stand_ins_ok;
+  queue_t guarded_queue;
   logic [NumClasses-1:0] late_ok;
   logic [NumQueues-1:0] lists_ok;
 
@@ -262,7 +263,8 @@ module utm_formal_props
                                                cells_of(qstate.tail_length[u_pushout.victim_queue]))
         ));
     stand_ins_ok[13] = !(u_pushout.staging || u_pushout.outstanding) ||
-        (u_pushout.victim_class == cls.queue_class[u_pushout.victim_queue]);
+        ((u_pushout.victim_class == cls.queue_class[u_pushout.victim_queue]) &&
+         (u_pushout.victim_select == (NumClasses'(1) << u_pushout.victim_class)));
     stand_ins_ok[14] = !u_pushout.candidate_found || !deciding ||
         (u_pushout.candidate_class == cls.queue_class[u_pushout.candidate_queue]);
     stand_ins_ok[15] = (u_pushout.outstanding ==
@@ -285,7 +287,19 @@ module utm_formal_props
         (!pop.done || u_sched.waiting) &&
         !(pop.done && u_qmgr.stage_valid && !u_qmgr.stage_unlink) &&
         !(pop.valid && u_sched.waiting);
-    stand_ins_ok[11] = !u_admit.walk_apply || (u_admit.state == 3'd6) || (u_admit.state == 3'd7);
+    // A pop in its descriptor cycle was granted past the two queues that the
+    // walk guarded in the cycle before, which was the step before this one, the
+    // guard cycle ahead of the first step, or the last step ahead of the settle
+    // cycle
+    guarded_queue = (u_admit.state == 3'd7) ? queue_t'(NumQueues - 1) :
+        ((u_admit.walk_queue == '0) ? '0 : u_admit.walk_queue - 1'b1);
+    stand_ins_ok[11] = (!u_admit.walk_apply || ((u_admit.state == 3'd6) &&
+                                                (u_admit.walk_queue != '0)) ||
+                        (u_admit.state == 3'd7)) &&
+        !(u_qmgr.stage_valid && !u_qmgr.stage_unlink &&
+          ((u_admit.state == 3'd6) || (u_admit.state == 3'd7)) &&
+          ((u_qmgr.stage_queue == guarded_queue) ||
+           (u_qmgr.stage_queue == queue_t'(guarded_queue + 1'b1))));
     for (int k = 0; k < NumClasses; k++) begin
       late_ok[k] = tally_t'(u_admit.u_counters.in_flight_late[k]) ==
           tally_t'(u_admit.u_counters.in_flight[k]) +
@@ -347,10 +361,14 @@ module utm_formal_props
   always_comb begin
     decide_ok = 1'b1;
     if (((u_admit.state == 3'd1) || (u_admit.state == 3'd3)) && u_pushout.candidate_found) begin
-      decide_ok = pool_t'(u_pushout.candidate_excess) <=
-          pool_t'(u_admit.u_counters.excess[u_pushout.candidate_class]) -
-          ((u_pushout.credited && (u_pushout.victim_class == u_pushout.candidate_class)) ?
-           pool_t'({1'b0, u_pushout.victim_cells}) : '0);
+      // A refused victim's figures may come from an empty queue, and the
+      // candidate taken with them is not offered.
+      decide_ok = (u_pushout.outstanding && !u_pushout.staging && !u_pushout.credited &&
+                   (u_pushout.victim_class == u_pushout.candidate_class)) ||
+          (pool_t'(u_pushout.candidate_excess) ==
+           pool_t'(u_admit.u_counters.excess[u_pushout.candidate_class]) -
+           ((u_pushout.credited && (u_pushout.victim_class == u_pushout.candidate_class)) ?
+            pool_t'({1'b0, u_pushout.victim_cells}) : '0));
     end
     if (u_admit.state == 3'd1) begin
       decide_ok &= (u_admit.u_counters.apply_enable == '0) &&
@@ -360,12 +378,23 @@ module utm_formal_props
                                  pool_t'(NumCells)));
     end
     decide_ok &= !u_pushout.requested && (u_pushout.victim_gain >= 0) &&
-        (!(u_pushout.staging || u_pushout.credited) || (u_pushout.victim_within_gain ==
+        (!((u_pushout.staging && u_qmgr.stage_allowed) || u_pushout.credited) ||
+         (u_pushout.victim_within_gain ==
          (pool_t'({1'b0, u_pushout.victim_cells}) <= pool_t'(u_pushout.victim_gain))));
-    if (u_pushout.staging || u_pushout.credited) begin
+    if ((u_pushout.staging && u_qmgr.stage_allowed) || u_pushout.credited) begin
       decide_ok &= pool_t'(u_pushout.excess_after) <=
           pool_t'(u_admit.u_counters.excess[u_pushout.victim_class]) -
           pool_t'({1'b0, u_pushout.victim_cells});
+    end
+    // While a decision or run stands, nothing but the victim in flight moves
+    // the class figures pushout judged it by
+    if (((u_pushout.staging && u_qmgr.stage_allowed) || u_pushout.credited) &&
+        ((u_admit.state == 3'd1) || (u_admit.state == 3'd3))) begin
+      decide_ok &= (pool_t'(u_pushout.excess_after) ==
+                    pool_t'(u_admit.u_counters.excess[u_pushout.victim_class]) -
+                    pool_t'({1'b0, u_pushout.victim_cells})) &&
+          (pool_t'(u_pushout.victim_gain) ==
+           max_pool('0, pool_t'(u_admit.u_counters.excess[u_pushout.victim_class])));
     end
     if (u_admit.state == 3'd2) begin
       decide_ok &= (u_admit.u_counters.total_charge_enable == u_admit.admit_q) &&
@@ -516,7 +545,15 @@ module utm_formal_props
                             (!(u_pushout.staging || u_pushout.credited) ||
                              po.victim_classes[u_pushout.victim_class]) &&
                             (u_admit.u_counters.victim_enable ==
-                             ((u_admit.state == 3'd3) ? u_admit.arrival_lower : '0)));
+                             ((u_admit.state == 3'd3) ? u_admit.arrival_lower : '0)) &&
+                            ((u_admit.u_counters.charge_now | u_admit.u_counters.charge_at_end) ==
+                             u_admit.u_counters.charge_enable) &&
+                            ((u_admit.u_counters.apply_now | u_admit.u_counters.apply_at_end) ==
+                             u_admit.u_counters.apply_enable) &&
+                            ((u_admit.u_counters.charge_now == '0) || (u_admit.state == 3'd2)) &&
+                            ((u_admit.u_counters.charge_at_end == '0) || (u_admit.state == 3'd3)) &&
+                            ((u_admit.u_counters.apply_at_end == '0) || (u_admit.state == 3'd3)) &&
+                            ((u_admit.u_counters.apply_now == '0) || (u_admit.state != 3'd3)));
       lemma_stand_ins :
       assert ((u_deq.count <= 2'd1) &&
                                 (3'(u_ingress.count) + 3'(u_ingress.requesting || u_ingress.waiting) <=
