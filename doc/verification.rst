@@ -1146,38 +1146,23 @@ of ``make formal`` on the final tree was started on two cores (``FORMAL_JOBS=2``
 under ``taskset -c 0,1``) but stopped after four minutes, because the machine
 was loaded by other jobs (load average about 40 on eight cores) and the tasks
 ran four to five times slower than on a quiet core, so the run would not have
-<<<<<<< HEAD
-ended in time. The row of ``fit_counts`` comes from its own make target on the
-final tree under the same load. The rows of ``order_queues``,
-``order_rules``, ``order_count`` and ``order_reach_count`` come from their own
-make targets after the rules were put in one block, on a machine with a load
-average of 14 to 18. The six progress rows
-=======
-ended in time. The row of ``order_rules`` comes from its own make target on
-the final tree under the same load. The rows of the split fit tasks,
-``fit_counts`` and ``fit_unfit`` come from their own make targets, two at a
-time, on a machine with a load average of about 16, and are marked "final". The six progress rows
->>>>>>> fitsplit
+ended in time. The rows of ``order_queues``, ``order_rules``, ``order_count``
+and ``order_reach_count`` come from their own make targets after the rules
+were put in one block, on a machine with a load average of 14 to 18. The rows
+of the split fit tasks, ``fit_counts`` and ``fit_unfit`` come from their own
+make targets, two at a time, on a machine with a load average of about 16,
+and are marked "final". The six progress rows
 are from runs of their tasks after refused pops were counted, on a machine
 with a load average of about 23, and are also marked "final". The rows marked
 "earlier" are from the last full run, with four tasks at a time on a quiet
 machine, on the tree before the stand-in. Their harness differs from the final
 tree only by logic outside their cone (the stand-in and the fit lemmas sit
 behind defines that these tasks do not set, and the stand-in's checker feeds
-<<<<<<< HEAD
-only ``order_rules``), but they were not run again. ``fit_unfit`` was run as a
-single sby task during this work and not in ``make formal``, and was stopped
-by hand at step 18, which bmc3 reached in 38 seconds on a quiet core with each
-step taking two to three times the one before. Its make target runs to the
-limit of 840 seconds. A task that does not end with a pass gets no
-processor figure, and ``fit_counts`` ended undecided after 5 seconds.
-=======
 only ``order_rules``), but they were not run again. ``order_count`` was run as
 a single sby task and not in ``make formal``, and ``abc pdr`` was stopped by
 hand after about five minutes without an answer. Its make target runs to the
 limit of 840 seconds. A task that does not end with a pass gets no processor
 figure.
->>>>>>> fitsplit
 
 .. table:: Proof tasks of ``make formal``
 
@@ -1260,27 +1245,12 @@ figure.
    ====================  ========================================  ===========  =====  ==================  =========  ========
 
 The processor seconds of the tasks that end on their own add up to about
-<<<<<<< HEAD
-2,200, with the progress and order rows as measured under load, and
-``fit_unfit``, which runs to its limit, adds about 900 with the minute that sby
-is given to stop. On two cores that is at least 26 minutes, above the 25 that
-CI can spend on formal on a two-core machine, and on eight cores the 900
-seconds of that task set the length of the run. Until it closes, ``make
-formal`` therefore takes about 15 minutes on eight quiet cores.
-``fit_start`` runs to 21 steps, fewer than the 26 at which ``fit_reach`` sees
-its events, so its depth does not show that it reaches a refusal.
-=======
-2,100, with the progress and fit rows as measured under load, and the two
-tasks that run to their limit, ``order_count`` and ``fit_counts``, add about
-1,800 with the minute that sby is given to stop. On two cores that is at least
-32 minutes, above the 25 that CI can spend on formal on a two-core machine,
-and on eight cores the 900 seconds of a task at its limit set the length of
-the run. Until those tasks close, ``make formal`` therefore takes about 15
-minutes on eight quiet cores and more than half an hour on two. These totals are sums
-of the rows, not a measured run of the target. ``fit_start`` runs to 21 steps,
-fewer than the 26 at which ``fit_reach`` sees its events, so its depth does not
-show that it reaches a refusal.
->>>>>>> fitsplit
+2,100, with the progress and fit rows as measured under load, and
+``fit_counts``, which runs to its limit, adds about 900 with the minute that
+sby is given to stop. These totals are sums of the rows, not a measured run of
+the target. ``fit_start`` runs to 21 steps, fewer than the 26 at which
+``fit_reach`` sees its events, so its depth does not show that it reaches a
+refusal.
 
 Cells and queue order stay bounded. The free list runs through the buffer
 manager's link RAM and the packet lists through the queue manager's descriptor
