@@ -8,10 +8,16 @@ task=$3
 sby_file=dv/formal/utm_$group.sby
 work=$build/${group}_$task
 
-# The file's own timeout ends the engines. sby can hang after a timeout, so an
+# The task's own timeout ends the engines. sby can hang after a timeout, so an
 # outer timeout kills it a minute later. ABC hangs when TMPDIR is long or TERM
 # is unset or dumb. MAKEFLAGS is cleared so that sby keeps its own job slots.
-limit=$(sed -n 's/^timeout //p' "$sby_file")
+limit=$(sby --dumpcfg "$sby_file" "$task" | sed -n 's/^timeout //p')
+case $limit in
+  '' | *[!0-9]*)
+    printf '%-28s %-34s\n' "${group}_$task" "NO TIMEOUT IN $sby_file" | tee "$build/${group}_$task.result"
+    exit 1
+    ;;
+esac
 start=$(date +%s)
 MAKEFLAGS= TMPDIR=/tmp TERM=xterm timeout -k 10 $((limit + 60)) \
   sby -f -d "$work" "$sby_file" "$task" > "$work.log" 2>&1

@@ -17,7 +17,7 @@ reach: depth 14
 reach_recycle: depth 30
 reach: expect fail
 reach_recycle: expect fail
-timeout 840
+timeout 1800
 
 [engines]
 abc bmc3

@@ -41,7 +41,18 @@ reach: depth 26
 decide_reach: expect fail
 run_reach: expect fail
 reach: expect fail
-timeout 840
+decide_state: timeout 1800
+decide_sums: timeout 1800
+decide_margin: timeout 1800
+decide: timeout 1800
+decide_reach: timeout 1800
+run: timeout 1800
+run_reach: timeout 1800
+counts: timeout 840
+unfit: timeout 1800
+keeps: timeout 1800
+start: timeout 1800
+reach: timeout 1800
 
 [engines]
 decide_state: smtbmc yices

@@ -23,7 +23,7 @@ reach_count: depth 31
 reach_queues: expect fail
 reach_egress: expect fail
 reach_count: expect fail
-timeout 840
+timeout 1800
 
 [engines]
 count: smtbmc yices

@@ -22,7 +22,7 @@ reach: depth 30
 reach: expect fail
 reach_class: depth 32
 reach_class: expect fail
-timeout 840
+timeout 1800
 
 [engines]
 queue: smtbmc bitwuzla

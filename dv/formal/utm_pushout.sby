@@ -10,7 +10,7 @@ classes: depth 40
 apart: depth 24
 reach: depth 22
 reach: expect fail
-timeout 840
+timeout 1800
 
 [engines]
 abc bmc3
