@@ -310,6 +310,13 @@ under their own names.
    map_commit_in_run            A map COMMIT requested while a pushout run waits for a      counters and egress against
                                 victim, with a packet of a remapped queue still being       the model (finding 11)
                                 written
+   commit_settle_pop            A map COMMIT that moves queue 63 from class 6 into class 1  every packet, the counters of
+                                below video, with a 64-byte video arrival held by it that   the queues in play, every
+                                needs evictions, and the only packet of queue 63 popped in  occupancy and the held link
+                                one round from each of 80 offsets after the COMMIT, from    against the model, a pop in
+                                the start of the walk to after its run. Then 16 offsets     the walk's last cycle
+                                across the walk's end with the queue moved from class 1
+                                into class 2
    lossless_classes             Classes 2 and 3 lossless below video, class 3 with its      no victim in classes 2 and 3,
                                 pushout bit as well, filled to R + H one packet at a time,  pause_tx and its edges at every
                                 a video storm, single releases, XON over XOFF               step, LOSSLESS_DROP and irq

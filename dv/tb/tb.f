@@ -8,6 +8,7 @@ utm_tb_pkg.sv
 utm_tb_env.sv
 utm_tb_storm_egress.sv
 utm_tb_tests.sv
+utm_tb_settle_test.sv
 utm_tb_spec_tests.sv
 utm_tb_walk_cover.sv
 utm_tb_storm_monitor.sv

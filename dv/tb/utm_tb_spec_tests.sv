@@ -1132,7 +1132,8 @@ package utm_spec_test_pkg;
       "lookahead_window",
       "pause_tx_timing",
       "commit_held_link",
-      "storm_refused_pops"
+      "storm_refused_pops",
+      "commit_settle_pop"
   };
 
   function automatic bit spec_test_known(string name);
@@ -1149,6 +1150,7 @@ package utm_spec_test_pkg;
       "pause_tx_timing": tests.pause_tx_timing(env);
       "commit_held_link": tests.commit_held_link(env);
       "storm_refused_pops": tests.storm_refused_pops(env);
+      "commit_settle_pop": utm_settle_test_pkg::utm_commit_settle_pop_test::run(env);
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
