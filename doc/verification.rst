@@ -499,6 +499,16 @@ failure. An earlier state of the design failed ``video_storm_share``, where
 classes 1 and 2 sent two packets in the storm although their pops fit the pop
 slack, and the test now guards that case.
 
+``commit_settle_pop`` came after that run and is listed as a known failure.
+When the walk moves queue 63 from class 6 into class 1 and a pop of the queue
+comes in the cycle after the walk reads it, the design before the fix of the
+pop slack accepted the pop inside the zero pop slack of the video arrival that
+the COMMIT held, and the admission checker failed in the three rounds that put
+the pop there. With the fix the pop is refused, but the queue order checker
+fails in the same rounds. The ports show no error in either state, because the
+run still finds its victims in class 0, and with the queue moved from class 1
+into class 2 no round fails.
+
 In the two ``audio_behind`` tests the audio overtakes the jumbo when its last
 beat comes 17 cycles or more before the jumbo's expected first beat, and waits
 for it from 16 cycles on, on both simulators. These offsets grew by three
