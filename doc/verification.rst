@@ -312,11 +312,12 @@ under their own names.
                                 written
    commit_settle_pop            A map COMMIT that moves queue 63 from class 6 into class 1  every packet, the counters of
                                 below video, with a 64-byte video arrival held by it that   the queues in play, every
-                                needs evictions, and the only packet of queue 63 popped in  occupancy and the held link
-                                one round from each of 80 offsets after the COMMIT, from    against the model, a pop in
-                                the start of the walk to after its run. Then 16 offsets     the walk's last cycle
-                                across the walk's end with the queue moved from class 1
-                                into class 2
+                                needs the one class 0 packet and queue 63's, and the only   occupancy and the held link
+                                packet of queue 63 popped in one round from each of 80      against the model, a pop in
+                                offsets after the COMMIT, from the start of the walk to     the walk's last cycle
+                                after its run. Then 16 offsets across the walk's end with
+                                the queue moved from class 1 into class 2 beside 16
+                                victims
    lossless_classes             Classes 2 and 3 lossless below video, class 3 with its      no victim in classes 2 and 3,
                                 pushout bit as well, filled to R + H one packet at a time,  pause_tx and its edges at every
                                 a video storm, single releases, XON over XOFF               step, LOSSLESS_DROP and irq
@@ -503,11 +504,12 @@ slack, and the test now guards that case.
 When the walk moves queue 63 from class 6 into class 1 and a pop of the queue
 comes in the cycle after the walk reads it, the design before the fix of the
 pop slack accepted the pop inside the zero pop slack of the video arrival that
-the COMMIT held, and the admission checker failed in the three rounds that put
-the pop there. With the fix the pop is refused, but the queue order checker
-fails in the same rounds. The ports show no error in either state, because the
-run still finds its victims in class 0, and with the queue moved from class 1
-into class 2 no round fails.
+the COMMIT held. The arrival was then never linked before the round's reset, in
+each of the three rounds that put the pop there, and the class occupancies
+disagreed with the model. With the fix the pop is refused and the ports agree
+with the model in every round, but the queue order checker fails in the same
+three rounds. With the queue moved from class 1 into class 2 beside 16 victims
+no round fails.
 
 In the two ``audio_behind`` tests the audio overtakes the jumbo when its last
 beat comes 17 cycles or more before the jumbo's expected first beat, and waits

@@ -7,16 +7,15 @@ package utm_settle_test_pkg;
 
   // Queue NumQueues-1, the last one the walk reads, holds a one-cell packet
   // and is moved by a map COMMIT between a class below video and another
-  // class. Queue 0 of class 0 holds the victims. Class 4 reserves all but a
-  // few shared cells, which the fill uses up, so the 64-byte video arrival
-  // held by the COMMIT needs evictions. The egress is paused but for the two
-  // classes of the moved queue, which are let out one cycle later after the
-  // COMMIT in each round, so the pop of the moved queue crosses the end of
-  // the walk cycle by cycle. Every round starts from reset.
+  // class. Queue 0 of class 0 holds one or more one-cell victims. Class 4
+  // reserves all but a few shared cells, which the fill uses up, so the
+  // 64-byte video arrival held by the COMMIT needs evictions. The egress is
+  // paused but for the two classes of the moved queue, which are let out one
+  // cycle later in each round, so the pop of the moved queue crosses the end
+  // of the walk cycle by cycle. Every round starts from reset.
   class utm_commit_settle_pop_test;
     localparam int MovedQueue = NumQueues - 1;
     localparam int VictimQueue = 0;
-    localparam int Victims = 16;
     localparam int Shared = 32;
     localparam int ArrivalDelay = 2;
 
@@ -27,18 +26,21 @@ package utm_settle_test_pkg;
     utm_env env;
     int home;
     int away;
+    int victims;
     string sweep;
     int near[NearHigh-NearLow+1];
     int early_pops;
     int late_pops;
+    int unpopped;
     int runs;
+    int drops;
     int rounds;
 
     task fill();
       int free;
       pause_all(env);
       void'(env.packet(MovedQueue, MinLenBytes));
-      for (int i = 0; i < Victims; i++) void'(env.packet(VictimQueue, MinLenBytes));
+      for (int i = 0; i < victims; i++) void'(env.packet(VictimQueue, MinLenBytes));
       settle(env, 50);
       free = free_now(env);
       if (free > 0) void'(env.packet(VideoQueue + 1, free * CellBytes));
@@ -97,9 +99,7 @@ package utm_settle_test_pkg;
         return;
       end
       if (!arrival.admitted) begin
-        fail($sformatf(
-             "offset %0d: the model drops %s, so the case is not set up", offset, arrival.describe()
-             ));
+        drops++;
         return;
       end
       if (arrival.victim_count > 0) runs++;
@@ -127,7 +127,7 @@ package utm_settle_test_pkg;
       if (read <= t_write)
         fail($sformatf("offset %0d: the walk never moved queue %0d", offset, MovedQueue));
       if (pop <= t_write) begin
-        note($sformatf("offset %0d: queue %0d popped before the COMMIT", offset, MovedQueue));
+        unpopped++;
         return;
       end
       if (pop - read < NearLow) early_pops++;
@@ -163,18 +163,20 @@ package utm_settle_test_pkg;
                ));
       end
       note($sformatf(
-           "%s: %0d rounds, %0d arrivals with a run, pops of queue %0d against the walk's read of it (offset:rounds):%s, %0d earlier, %0d later",
+           "%s: %0d rounds, %0d arrivals with a run, %0d dropped, pops of queue %0d against the walk's read of it (offset:rounds):%s, %0d earlier, %0d later, %0d with no pop",
            sweep,
            rounds,
            runs,
+           drops,
            MovedQueue,
            text,
            early_pops,
-           late_pops
+           late_pops,
+           unpopped
            ));
       if (near[-2-NearLow] + near[1-NearLow] == 0)
         fail($sformatf("%s: no pop came in the walk's last cycle or the one after it", sweep));
-      if (early_pops == 0 || late_pops == 0)
+      if (early_pops == 0 || late_pops + unpopped == 0)
         fail($sformatf("%s: the sweep does not reach both sides of the walk's end", sweep));
       if (runs == 0) fail($sformatf("%s: no arrival started a pushout run", sweep));
     endfunction
@@ -257,13 +259,14 @@ package utm_settle_test_pkg;
     endtask
 
     // One sweep of the pop over count offsets from the COMMIT
-    static task sweep_offsets(utm_env env, string name, int home, int away, int first, int count,
-                              bit last);
+    static task sweep_offsets(utm_env env, string name, int home, int away, int victims, int first,
+                              int count, bit last);
       utm_commit_settle_pop_test test = new();
-      test.env   = env;
+      test.env = env;
       test.sweep = name;
-      test.home  = home;
-      test.away  = away;
+      test.home = home;
+      test.away = away;
+      test.victims = victims;
       for (int i = 0; i < count && error_count < error_limit; i++)
         test.round(first + i, last && i == count - 1);
       test.check_near();
@@ -272,14 +275,17 @@ package utm_settle_test_pkg;
     // The walk reads the last queue 66 cycles after the COMMIT's access ends
     // and the pop comes 5 cycles after the release, so the first sweep starts
     // at the walk's start and ends well after its arrival's run. Its queue
-    // moves from control into class 1. The second one moves the queue from
-    // class 1 into class 2, over the walk's last cycles only.
+    // moves from control into class 1, and class 0 holds a single victim, so
+    // that a cell counted twice leaves the run short. The arrival is dropped
+    // where the pop's release comes before its decision. The second sweep
+    // moves the queue from class 1 into class 2 beside 16 victims, over the
+    // walk's last cycles only.
     static task run(utm_env env);
       env.watchdog = 400_000;
       env.apb.idle_max = 0;
       env.mac.set_rate(0);
-      sweep_offsets(env, "into class 1", 6, 1, 4, NumQueues + 16, 0);
-      sweep_offsets(env, "class 1 into class 2", 1, 2, 54, 16, 1);
+      sweep_offsets(env, "into class 1", 6, 1, 1, 4, NumQueues + 16, 0);
+      sweep_offsets(env, "class 1 into class 2", 1, 2, 16, 54, 16, 1);
     endtask
   endclass
 endpackage
