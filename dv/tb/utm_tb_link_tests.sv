@@ -318,7 +318,7 @@ package utm_link_test_pkg;
     int decisions_checked;
     int decisions_with_slack;
     int decisions_behind;
-    int decisions_after_debt;
+    int decisions_with_credit;
     int decisions_skipped;
     int late_decisions;
     int worst_without_slack;
@@ -377,45 +377,48 @@ package utm_link_test_pkg;
         longint request;
         longint limit;
         bit eligible = 0;
-        bit in_debt = 0;
         bit video_linked = 0;
         bit slack;
+        bit classes[NumClasses];
+        bit queues[NumQueues];
         int refusals = 0;
+        int credits;
         int wait_cycles;
-        for (int j = 0; j < i; j++)
-          if (out[j].length > 8 * env.model.egress.klass[out[j].out_class].quantum) in_debt = 1;
         if (i == 0) request = unpaused_from(env, LinkVideoClass, from);
         else begin
           int beats = beats_of_length(out[i-1].length);
           request = (beats <= lookahead) ? out[i-1].t_present : out[i-1].t_present + beats - lookahead - 1;
-          if (out[i].t_present == out[i-1].t_out_last + 1) begin
-            decisions_behind++;
-            continue;
-          end
         end
+
+        // Members linked and unpaused from the request to the first beat
+        foreach (classes[k]) classes[k] = 0;
+        foreach (queues[q]) queues[q] = 0;
         for (int j = i; j < out.size(); j++) begin
           if (out[j].t_last + LinkMax >= request ||
               !env.model.unpaused_throughout(out[j].out_class, request, out[i].t_present))
             continue;
           eligible = 1;
+          classes[out[j].out_class] = 1;
+          if (out[j].out_class == out[i].out_class) queues[out[j].queue] = 1;
           if (out[j].out_class == LinkVideoClass) video_linked = 1;
+        end
+
+        // Every decision moves the deficits, whether its window is checked or not
+        credits = env.model.deficits.decide(out[i].out_class, out[i].queue, out[i].length, classes, queues,
+                                            env.model.egress);
+        if (i > 0 && out[i].t_present == out[i-1].t_out_last + 1) begin
+          decisions_behind++;
+          continue;
         end
         slack = slack_may_be_open(video, request, out[i].t_present);
         if (!eligible || (slack && !video_linked)) begin
           decisions_skipped++;
           continue;
         end
+        if (credits > 0) decisions_with_credit++;
 
-        // A jumbo on a 64-byte class quantum leaves its class 143 credits in
-        // debt, and the Scheduling rules credit one quantum per cycle while no
-        // eligible class is positive, which the decision row does not allow
-        // for. Video keeps the credits to one cycle while it is linked.
-        if (in_debt && !video_linked) begin
-          decisions_after_debt++;
-          continue;
-        end
         if (slack) refusals = refusable_queues(env, lower, request, out[i].t_present);
-        limit = request + DecisionLimit + PresentLimit + RefusalCost * refusals;
+        limit = request + DecisionLimit + PresentLimit + RefusalCost * refusals + credits;
         wait_cycles = int'(out[i].t_present - request);
         decisions_checked++;
         if (slack) begin
@@ -425,8 +428,8 @@ package utm_link_test_pkg;
         if (out[i].t_present > limit) begin
           late_decisions++;
           if (late_decisions <= 3)
-            fail($sformatf("%s is presented %0d cycles after the request in cycle %0d, over %0d with %0d refusable queues, slacks closed from cycle %0d%s",
-                           out[i].describe(), wait_cycles, request, limit - request, refusals, slack_end(video),
+            fail($sformatf("%s is presented %0d cycles after the request in cycle %0d, over %0d with %0d refusable queues and %0d credit cycles, slacks closed from cycle %0d%s",
+                           out[i].describe(), wait_cycles, request, limit - request, refusals, credits, slack_end(video),
                            (i == 0) ? "" : $sformatf(", behind %s presented in cycle %0d with its last beat in %0d",
                                                      out[i-1].describe(), out[i-1].t_present, out[i-1].t_out_last)));
         end
@@ -517,9 +520,11 @@ package utm_link_test_pkg;
       end
       note($sformatf({"%0d first beats checked, %0d of them while a slack may have been open, %0d right behind ",
                       "the packet before, %0d with no class or, in a slack, no video linked at the request, ",
-                      "%0d after a class debt; worst %0d cycles from the request without a slack and %0d with one"},
+                      "%0d with credit cycles (worst %0d, %0d chosen out of turn); ",
+                      "worst %0d cycles from the request without a slack and %0d with one"},
                      decisions_checked, decisions_with_slack, decisions_behind, decisions_skipped,
-                     decisions_after_debt, worst_without_slack, worst_with_slack));
+                     decisions_with_credit, env.model.deficits.worst_credit_cycles, env.model.deficits.out_of_turn,
+                     worst_without_slack, worst_with_slack));
       if (late_decisions > 3) fail($sformatf("%0d first beats in all came after their limit", late_decisions));
       if (decisions_with_slack == 0) fail("no decision was checked while a slack may have been open");
     endtask

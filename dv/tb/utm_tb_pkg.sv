@@ -426,6 +426,69 @@ package utm_tb_pkg;
   } timed_event_t;
 
   // One outcome of an admission decision
+  // DWRR deficits of the classes and queues, as the Scheduling rules keep them.
+  // The specification gives no reset value, so we start every deficit at zero,
+  // the lowest a member can hold without having sent, to keep the credit count
+  // an upper bound.
+  class utm_deficits;
+    longint klass[NumClasses];
+    longint queue[NumQueues];
+    int credit_cycles;
+    int worst_credit_cycles;
+    int out_of_turn;
+
+    function void clear();
+      foreach (klass[k]) klass[k] = 0;
+      foreach (queue[q]) queue[q] = 0;
+    endfunction
+
+    static function int credits_to_positive(longint deficit, int quantum);
+      if (deficit > 0) return 0;
+      return int'((-deficit) / quantum) + 1;
+    endfunction
+
+    // Credit the eligible members until the chosen ones may send, debit the
+    // chosen packet, and return the credit cycles of the decision. Both levels
+    // are credited in the same cycles, so the decision waits for the larger count.
+    function int decide(int chosen_class, int chosen_queue, int length, const ref bit classes[NumClasses],
+                        const ref bit queues[NumQueues], input utm_config cfg);
+      int class_credits = 0;
+      int queue_credits;
+      int fewest = -1;
+      int cycles;
+
+      // Class level, unless a strict class is chosen
+      if (!cfg.klass[chosen_class].strict) begin
+        foreach (classes[k]) begin
+          int needed;
+          if (!classes[k] && k != chosen_class) continue;
+          if (cfg.klass[k].strict) continue;
+          needed = credits_to_positive(klass[k], cfg.klass[k].quantum);
+          if (fewest < 0 || needed < fewest) fewest = needed;
+        end
+        class_credits = credits_to_positive(klass[chosen_class], cfg.klass[chosen_class].quantum);
+        if (class_credits > fewest) out_of_turn++;
+        if (class_credits > 0)
+          foreach (classes[k])
+            if ((classes[k] || k == chosen_class) && !cfg.klass[k].strict)
+              klass[k] += longint'(class_credits) * cfg.klass[k].quantum;
+        klass[chosen_class] -= length;
+      end
+
+      // Queue level within the chosen class
+      queue_credits = credits_to_positive(queue[chosen_queue], cfg.queue_quantum[chosen_queue]);
+      if (queue_credits > 0)
+        foreach (queues[q])
+          if (queues[q] || q == chosen_queue) queue[q] += longint'(queue_credits) * cfg.queue_quantum[q];
+      queue[chosen_queue] -= length;
+
+      cycles = (class_credits > queue_credits) ? class_credits : queue_credits;
+      credit_cycles += cycles;
+      if (cycles > worst_credit_cycles) worst_credit_cycles = cycles;
+      return cycles;
+    endfunction
+  endclass
+
   class utm_outcome;
     bit admit;
     int reason;
@@ -812,10 +875,12 @@ package utm_tb_pkg;
     longint class_packets[NumClasses];
     longint worst_latency[NumClasses];
     bit measure;
+    utm_deficits deficits;
 
     function new();
       utm_config reset_config = new();
       cov = new();
+      deficits = new();
       ingress.push_back(reset_config);
       ingress_from.push_back(0);
       ingress_until.push_back(0);
@@ -877,6 +942,7 @@ package utm_tb_pkg;
     // Reset of the design: every queue, counter and setting is cleared
     function void design_reset(longint t);
       flush(t);
+      deficits.clear();
       foreach (packets[i]) begin
         if (packets[i].epoch == epoch && packets[i].started && !packets[i].done)
           packets[i].aborted = 1;
