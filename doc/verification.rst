@@ -362,7 +362,9 @@ under their own names.
                                 packet, while class 1 takes turns with video and holds a    within 16 cycles of its
                                 narrow queue and a wide one that no slack fits, LOOKAHEAD   request, plus 5 for each
                                 0, 4 and 0                                                  refusable queue while a slack
-                                                                                            may be open, pops refused
+                                                                                            may be open and 1 for each
+                                                                                            credit cycle of the model's
+                                                                                            deficits, pops refused
    pause_tx_timing              Audio one cell above and below XOFF 10 and XON 9,           every edge one cycle after the
                                 CLASS_OCCUPANCY read from six cycles before each pause_tx   first cycle of the new
                                 edge to two after it and PAUSE from four before to two      occupancy
@@ -609,10 +611,16 @@ Limits
   beat, with the request taken at the latest cycle that the egress allows. A
   packet presented right behind the last beat of the one before it is not
   checked, nor one with no class certainly eligible at its request, or with
-  no video packet certainly linked there while a slack may be open, or with
-  no video packet linked after a packet longer than eight quanta of its
-  class (see Open questions on the specification). The test reports how
-  many it skipped. It reads the queue manager's refusals from the queue
+  no video packet certainly linked there while a slack may be open. The test
+  reports how many it skipped. Every decision, checked or not, moves the
+  model's DWRR deficits of the classes and queues. At each one the model
+  credits the members linked and unpaused from the request to the first beat
+  until the chosen class and queue turn positive, and the window gains the
+  larger of the two levels' credits, as the row's credit cycles. Credit given
+  before the request, a member linked later than we can be sure of, and a
+  deficit above zero after reset (which the specification leaves open) all
+  make the true count smaller, so the model's count is an upper bound. Credit
+  that a refused pop starts anew among the members it leaves is not counted. It reads the queue manager's refusals from the queue
   monitor only to fail when a storm refused none.
 * In ``commit_held_link`` the ports do not show which decisions a COMMIT
   held. Every packet is read at the limit of a held decision, and the streams
@@ -991,12 +999,6 @@ Open questions on the specification
 
 * The latency target says "leaves". The tests measure from the last ingress
   beat to the first egress beat presented.
-* The Scheduling decision row gives 8 cycles from the request when a class
-  is eligible, and eligibility does not depend on the deficits. The DWRR
-  rule credits one quantum per cycle while no eligible member is positive,
-  so a class left deep in debt by a long packet (a 9,216-byte packet on a
-  64-byte class quantum owes 143 quanta) can take more than 8 cycles to be
-  chosen when it is the only eligible class. ``refused_pop_decision`` saw
-  the second jumbo of class 1 presented 28 to 34 cycles after its request,
-  with no slack open, once video had run out. The test skips such decisions
-  and counts them until the two rules are reconciled.
+* The Scheduling section does not give the deficits' value after reset. The
+  model starts them at zero, the lowest value that keeps its count of credit
+  cycles an upper bound.
