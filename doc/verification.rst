@@ -504,9 +504,11 @@ larger figure.
    link_error_burst           link 69 cycles after the last beat  99 cycles (24 + 5 x 15)
    link_error_train           every link within its limit, 27     24 + 5 e cycles
                               of 146 reads up to 5 cycles late
-   refused_pop_decision       worst 22 cycles from the request    16 cycles, plus 5 for each of
-                              with a slack open, 8 without,       the two refusable queues
-                              33 pops refused
+   refused_pop_decision       510 first beats, worst 11 cycles    16 cycles, plus 5 for each of
+                              over the refusal and credit         the two refusable queues and
+                              allowances, 34 from the request     1 for each credit cycle
+                              without a slack open and 22 with
+                              one, 33 pops refused
    =========================  ==================================  ==============================
 
 In that run ``storm_egress`` had 144 to 194 victims in each storm, 29 or 36

@@ -323,6 +323,7 @@ package utm_link_test_pkg;
     int late_decisions;
     int worst_without_slack;
     int worst_with_slack;
+    int worst_beyond_allowance = -1_000_000;
 
     function longint unpaused_from(utm_env env, int k, longint t);
       while (t < cycle && env.model.pause_rx_history[k][t%HistoryDepth]) t++;
@@ -421,6 +422,8 @@ package utm_link_test_pkg;
         limit = request + DecisionLimit + PresentLimit + RefusalCost * refusals + credits;
         wait_cycles = int'(out[i].t_present - request);
         decisions_checked++;
+        if (wait_cycles - (limit - request - DecisionLimit - PresentLimit) > worst_beyond_allowance)
+          worst_beyond_allowance = wait_cycles - int'(limit - request - DecisionLimit - PresentLimit);
         if (slack) begin
           decisions_with_slack++;
           if (wait_cycles > worst_with_slack) worst_with_slack = wait_cycles;
@@ -521,10 +524,11 @@ package utm_link_test_pkg;
       note($sformatf({"%0d first beats checked, %0d of them while a slack may have been open, %0d right behind ",
                       "the packet before, %0d with no class or, in a slack, no video linked at the request, ",
                       "%0d with credit cycles (worst %0d, %0d chosen out of turn); ",
-                      "worst %0d cycles from the request without a slack and %0d with one"},
+                      "worst %0d cycles from the request without a slack and %0d with one, ",
+                      "%0d after the refusal and credit allowances"},
                      decisions_checked, decisions_with_slack, decisions_behind, decisions_skipped,
                      decisions_with_credit, env.model.deficits.worst_credit_cycles, env.model.deficits.out_of_turn,
-                     worst_without_slack, worst_with_slack));
+                     worst_without_slack, worst_with_slack, worst_beyond_allowance));
       if (late_decisions > 3) fail($sformatf("%0d first beats in all came after their limit", late_decisions));
       if (decisions_with_slack == 0) fail("no decision was checked while a slack may have been open");
     endtask
