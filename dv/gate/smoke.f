@@ -7,6 +7,9 @@
 ../tb/utm_tb_pkg.sv
 ../tb/utm_tb_env.sv
 ../tb/utm_tb_storm_egress.sv
+../tb/utm_tb_storm_exhaust.sv
 ../tb/utm_tb_tests.sv
+../tb/utm_tb_settle_test.sv
 ../tb/utm_tb_spec_tests.sv
+../tb/utm_tb_link_tests.sv
 ../tb/tb_top.sv
