@@ -57,7 +57,6 @@ module utm_qmgr_rules
     if (pop.ready || unlink.ready) begin
       stage_unlink <= unlink.ready;
       stage_queue  <= unlink.ready ? unlink.queue : pop.queue;
-      stage_class  <= cls.queue_class[pop.queue];
       stage_victim <= unlink.victim;
     end
   end
@@ -71,12 +70,37 @@ module utm_qmgr_rules
       qstate.head_length[stage_queue]
   );
 
-  // Pop slack of a run, with the class as at the grant
+  // Pop slack of a run, with the class as in the descriptor cycle. The
+  // published slack does not yet hold a limited pop accepted in the cycle
+  // before, so we take that one out from our own copy. The slack is free in
+  // some tasks and a negative value must refuse, so it is sign-extended before
+  // it meets the unsigned cell counts.
   logic stage_limited;
   logic stage_fits;
+  logic limited_popped;
+  pkt_cells_t limited_cells;
+  span_t slack_given;
+  span_t slack_spent;
+  span_t slack_need;
+  span_t slack_left;
 
+  assign stage_class   = cls.queue_class[stage_queue];
   assign stage_limited = !stage_unlink && cls.slack_active && (stage_class < cls.slack_class);
-  assign stage_fits = !stage_limited || (cls.slack_cells >= $signed({1'b0, count_t'(stage_cells)}));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limited_popped <= 1'b0;
+    end else begin
+      limited_popped <= stage_accepted && stage_limited;
+    end
+    limited_cells <= stage_cells;
+  end
+
+  assign slack_given = span_t'($signed(cls.slack_cells));
+  assign slack_spent = limited_popped ? span_t'({1'b0, limited_cells}) : '0;
+  assign slack_need = span_t'({1'b0, stage_cells});
+  assign slack_left = slack_given - slack_spent - slack_need;
+  assign stage_fits = !stage_limited || (slack_left >= 0);
   assign stage_accepted = stage_valid && stage_allowed &&
       (stage_unlink ? unlink.confirm : stage_fits);
   assign busy = stage_valid && stage_allowed && (!stage_unlink || unlink.confirm);
