@@ -806,9 +806,10 @@ manager has a choice.
                        its queue is in its descriptor cycle.
    Descriptor cycle    The cycle after a pop or unlink is taken. A pop is accepted when
                        its queue holds a packet and, under the pop slack of a run, its
-                       head's cells fit the slack (class as at the grant). An unlink is
-                       accepted when its queue holds a packet, the named victim is the
-                       tail and confirm is high.
+                       head's cells fit the slack less the cells of a limited pop
+                       accepted in the cycle before (class as in the descriptor cycle).
+                       An unlink is accepted when its queue holds a packet, the named
+                       victim is the tail and confirm is high.
    Queue registers     A link adds one packet and its cells at once and becomes the tail,
                        and the head of an empty queue. An accepted pop or unlink removes
                        the head or the tail and its cells at the end of its descriptor
@@ -824,7 +825,11 @@ published queue registers and the requests of a cycle it gives the grants
 allowed, the descriptor cycle, the queue registers of the next cycle with the
 end packets that it leaves unknown, the shape of every queue and the outcomes
 of the next cycle. The shape asks for legal end packets and one to four cells
-for every packet between them. The stand-in ``dv/formal/utm_env_lists.sv``
+for every packet between them. Admission publishes a slack that does not yet
+hold the limited pop accepted in the cycle before, so the block keeps its own
+copy of that pop, as the queue manager does. The slack is sign-extended before
+the compare because ``order_rules`` leaves it free, and a negative slack must
+refuse every limited pop. The stand-in ``dv/formal/utm_env_lists.sv``
 takes its registers and outcomes from this block and picks a free end packet
 where it is unknown, assuming the shape of that queue in the next cycle. The
 checker ``dv/formal/utm_ghost_lists.sv`` instantiates the same block on
@@ -839,6 +844,15 @@ assertion ``order_list_rules`` in the bound twins,
 so every simulated test checks the rules on the whole design. ``order_rules``
 is bounded at 16 steps, so the fit tasks hold for the real queue manager only
 to that depth and as far as the simulated tests go.
+
+``order_rules`` does not reach the two pop slack terms of the rules. Its
+harness holds the queue-to-class map steady and pops one packet at a time, so
+no class moves between a grant and its check and no limited pop is checked
+right behind another. With the class taken at the grant and without the
+own-pop term, the block still passed the task to 16 steps on the queue
+manager. Both terms are checked by directed steps of ``qmgr_unit``. The rule
+twin of the top-level tests sees the class term only on a pop of the last
+queue granted in the map walk's last cycle, and never the own-pop term.
 
 An unbounded proof of the rules needs the packet lists that the descriptor
 RAM and its write queue hold, because a pop takes the new head and its length
