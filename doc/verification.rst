@@ -1053,21 +1053,23 @@ under ``taskset -c 0,1``) but stopped after four minutes, because the machine
 was loaded by other jobs (load average about 40 on eight cores) and the tasks
 ran four to five times slower than on a quiet core, so the run would not have
 ended in time. The row of ``fit_counts`` comes from its own make target on the
-final tree under the same load. The rows of ``order_queues``,
-``order_rules``, ``order_count`` and ``order_reach_count`` come from their own
-make targets after the rules were put in one block, on a machine with a load
-average of 14 to 18. The six progress rows
-are from runs of their tasks after refused pops were counted, on a machine
-with a load average of about 23, and are also marked "final". The rows marked
-"earlier" are from the last full run, with four tasks at a time on a quiet
-machine, on the tree before the stand-in. Their harness differs from the final
-tree only by logic outside their cone (the stand-in and the fit lemmas sit
-behind defines that these tasks do not set, and the stand-in's checker feeds
-only ``order_rules``), but they were not run again. ``fit_unfit`` was run as a
-single sby task during this work and not in ``make formal``, and was stopped
-by hand at step 18, which bmc3 reached in 38 seconds on a quiet core with each
-step taking two to three times the one before. Its make target runs to the
-limit of 840 seconds. A task that does not end with a pass gets no
+final tree under the same load. The rows of ``order_count`` and
+``order_reach_count`` come from their own make targets after the rules were
+put in one block, on a machine with a load average of 14 to 18. The other
+five progress rows are from runs of their tasks after refused pops were
+counted, on a machine with a load average of about 23, and are also marked
+"final". The rows of ``order_queues``, ``order_rules``, ``fit_keeps``,
+``fit_start``, ``fit_unfit``, ``fit_reach`` and ``progress_bound_queue`` come
+from their own make targets after the queue manager's new pop rule went into
+the rule block, two at a time on a machine with a load average of 11 to 13.
+``fit_unfit`` stopped at its limit of 840 seconds with step 20 of 26 cleared,
+and ``progress_bound_queue`` at the same limit with step 29 of 31 cleared.
+The rows marked "earlier" are from the last full run, with four tasks at a
+time on a quiet machine, on the tree before the stand-in. Their harness
+differs from the final tree only by logic outside their cone (the stand-in and
+the fit lemmas sit behind defines that these tasks do not set, and the
+stand-in's checker feeds only ``order_rules``), but they were not run again.
+A task that does not end with a pass gets no
 processor figure, and ``fit_counts`` ended undecided after 5 seconds.
 
 .. table:: Proof tasks of ``make formal``
@@ -1085,10 +1087,10 @@ processor figure, and ``fit_counts`` ended undecided after 5 seconds.
    cells_reach           A link, a discard, a release and an       reach        14     reached at step 13  8          earlier
                          eviction splice
    cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  181        earlier
-   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                557        final
+   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                620        final
                          queue, pops at the head, evictions at
                          the tail
-   order_rules           The rules of the queue manager stand-in   BMC          16     pass                220        final
+   order_rules           The rules of the queue manager stand-in   BMC          16     pass                263        final
                          on the queue manager
    order_count           Packet count and non-empty flag of every  k-induction  none   pass                11         final
                          queue, on the queue manager alone, with
@@ -1108,21 +1110,21 @@ processor figure, and ``fit_counts`` ended undecided after 5 seconds.
    pushout_apart         Victims neither written nor read, and     BMC          24     pass                39         earlier
                          the tail of their queue
    pushout_reach         An eviction                               reach        22     reached at step 21  16         earlier
-   fit_keeps             A refused arrival evicts nothing,         BMC          36     pass                11         earlier
+   fit_keeps             A refused arrival evicts nothing,         BMC          36     pass                16         final
                          evictions only for an arrival
-   fit_start             A run starts only when the arrival fits   BMC          21     pass                55         earlier
+   fit_start             A run starts only when the arrival fits   BMC          21     pass                113        final
                          with evictions
-   fit_unfit             An arrival that cannot fit is refused,    BMC          26     step 18 of 26       \-         single
+   fit_unfit             An arrival that cannot fit is refused,    BMC          26     step 20 of 26       \-         final
                          against the stand-in
    fit_counts            Class counters within the buffer,         k-induction  none   undecided           \-         final
                          against the stand-in, with the lemmas
-   fit_reach             A refusal and an admission after a run    reach        26     reached at step 25  41         earlier
+   fit_reach             A refusal and an admission after a run    reach        26     reached at step 25  29         final
    progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                35         final
                          quantum 64 bytes (N = 10)
    progress_queue_2048   Queue bound with refusals, every queue    k-induction  none   pass                81         final
                          quantum 2,048 bytes (N = 65)
    progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  34         final
-   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                698        final
+   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     step 29 of 31       \-         final
                          queue manager
    progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                333        final
                          1, each with its refusal term, through
@@ -1133,7 +1135,9 @@ processor figure, and ``fit_counts`` ended undecided after 5 seconds.
    ====================  ========================================  ===========  =====  ==================  =========  ========
 
 The processor seconds of the tasks that end on their own add up to about
-2,200, with the progress and order rows as measured under load, and
+2,300, with the progress, order and fit rows as measured under load and
+``progress_bound_queue`` left out because its last run stopped at its limit,
+and
 ``fit_unfit``, which runs to its limit, adds about 900 with the minute that sby
 is given to stop. On two cores that is at least 26 minutes, above the 25 that
 CI can spend on formal on a two-core machine, and on eight cores the 900
