@@ -1061,9 +1061,11 @@ counted, on a machine with a load average of about 23, and are also marked
 "final". The rows of ``order_queues``, ``order_rules``, ``fit_keeps``,
 ``fit_start``, ``fit_unfit``, ``fit_reach`` and ``progress_bound_queue`` come
 from their own make targets after the queue manager's new pop rule went into
-the rule block, two at a time on a machine with a load average of 11 to 13.
-``fit_unfit`` stopped at its limit of 840 seconds with step 20 of 26 cleared,
-and ``progress_bound_queue`` at the same limit with step 29 of 31 cleared.
+the rule block, two at a time on a machine with a load average of 8 to 13.
+``fit_unfit`` stopped at its limit of 840 seconds after step 20 of its steps
+0 to 25. ``progress_bound_queue`` stopped at the same limit after step 29 of
+its steps 0 to 30, and its row is from the same task run by sby with a limit
+of 1,700 seconds, where it passed in 776 wall seconds.
 The rows marked "earlier" are from the last full run, with four tasks at a
 time on a quiet machine, on the tree before the stand-in. Their harness
 differs from the final tree only by logic outside their cone (the stand-in and
@@ -1124,7 +1126,7 @@ processor figure, and ``fit_counts`` ended undecided after 5 seconds.
    progress_queue_2048   Queue bound with refusals, every queue    k-induction  none   pass                81         final
                          quantum 2,048 bytes (N = 65)
    progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  34         final
-   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     step 29 of 31       \-         final
+   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                647        final
                          queue manager
    progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                333        final
                          1, each with its refusal term, through
@@ -1135,11 +1137,9 @@ processor figure, and ``fit_counts`` ended undecided after 5 seconds.
    ====================  ========================================  ===========  =====  ==================  =========  ========
 
 The processor seconds of the tasks that end on their own add up to about
-2,300, with the progress, order and fit rows as measured under load and
-``progress_bound_queue`` left out because its last run stopped at its limit,
-and
+3,000, with the progress, order and fit rows as measured under load, and
 ``fit_unfit``, which runs to its limit, adds about 900 with the minute that sby
-is given to stop. On two cores that is at least 26 minutes, above the 25 that
+is given to stop. On two cores that is at least 32 minutes, above the 25 that
 CI can spend on formal on a two-core machine, and on eight cores the 900
 seconds of that task set the length of the run. Until it closes, ``make
 formal`` therefore takes about 15 minutes on eight quiet cores.
