@@ -1189,23 +1189,27 @@ of ``make formal`` on the final tree was started on two cores (``FORMAL_JOBS=2``
 under ``taskset -c 0,1``) but stopped after four minutes, because the machine
 was loaded by other jobs (load average about 40 on eight cores) and the tasks
 ran four to five times slower than on a quiet core, so the run would not have
-ended in time. The rows of ``order_queues``, ``order_rules``, ``order_count``
-and ``order_reach_count`` come from their own make targets after the rules
-were put in one block, on a machine with a load average of 14 to 18. The rows
-of the split fit tasks, ``fit_counts`` and ``fit_unfit`` come from their own
-make targets, two at a time, on a machine with a load average of about 16,
-and are marked "final". The six progress rows
-are from runs of their tasks after refused pops were counted, on a machine
-with a load average of about 23, and are also marked "final". The rows marked
-"earlier" are from the last full run, with four tasks at a time on a quiet
-machine, on the tree before the stand-in. Their harness differs from the final
-tree only by logic outside their cone (the stand-in and the fit lemmas sit
-behind defines that these tasks do not set, and the stand-in's checker feeds
-only ``order_rules``), but they were not run again. ``order_count`` was run as
-a single sby task and not in ``make formal``, and ``abc pdr`` was stopped by
-hand after about five minutes without an answer. Its make target runs to the
-limit of 840 seconds. A task that does not end with a pass gets no processor
-figure.
+ended in time. The row of ``fit_counts`` comes from its own make target on the
+final tree under the same load. The rows of ``order_count`` and
+``order_reach_count`` come from their own make targets after the rules were
+put in one block, on a machine with a load average of 14 to 18. The other
+five progress rows are from runs of their tasks after refused pops were
+counted, on a machine with a load average of about 23, and are also marked
+"final". The rows of ``order_queues``, ``order_rules``, ``fit_keeps``,
+``fit_start``, ``fit_unfit``, ``fit_reach`` and ``progress_bound_queue`` come
+from their own make targets after the queue manager's new pop rule went into
+the rule block, two at a time on a machine with a load average of 8 to 13.
+``fit_unfit`` stopped at its limit of 840 seconds after step 20 of its steps
+0 to 25. ``progress_bound_queue`` stopped at the same limit after step 29 of
+its steps 0 to 30, and its row is from the same task run by sby with a limit
+of 1,700 seconds, where it passed in 776 wall seconds.
+The rows marked "earlier" are from the last full run, with four tasks at a
+time on a quiet machine, on the tree before the stand-in. Their harness
+differs from the final tree only by logic outside their cone (the stand-in and
+the fit lemmas sit behind defines that these tasks do not set, and the
+stand-in's checker feeds only ``order_rules``), but they were not run again.
+A task that does not end with a pass gets no
+processor figure, and ``fit_counts`` ended undecided after 5 seconds.
 
 .. table:: Proof tasks of ``make formal``
 
@@ -1222,10 +1226,10 @@ figure.
    cells_reach           A link, a discard, a release and an       reach        14     reached at step 13  8          earlier
                          eviction splice
    cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  181        earlier
-   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                557        final
+   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                620        final
                          queue, pops at the head, evictions at
                          the tail
-   order_rules           The rules of the queue manager stand-in   BMC          16     pass                220        final
+   order_rules           The rules of the queue manager stand-in   BMC          16     pass                263        final
                          on the queue manager
    order_count           Packet count and non-empty flag of every  k-induction  none   pass                11         final
                          queue, on the queue manager alone, with
@@ -1269,7 +1273,7 @@ figure.
                          against the stand-in
    fit_keeps             A refused arrival evicts nothing,         BMC          36     pass                11         earlier
                          evictions only for an arrival
-   fit_start             A run starts only when the arrival fits   BMC          21     pass                55         earlier
+   fit_start             A run starts only when the arrival fits   BMC          21     pass                113        final
                          with evictions
    fit_reach             A refusal and an admission after a run    reach        26     reached at step 25  41         earlier
    progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                35         final
@@ -1277,7 +1281,7 @@ figure.
    progress_queue_2048   Queue bound with refusals, every queue    k-induction  none   pass                81         final
                          quantum 2,048 bytes (N = 65)
    progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  34         final
-   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                698        final
+   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                647        final
                          queue manager
    progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                333        final
                          1, each with its refusal term, through
