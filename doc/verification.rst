@@ -804,8 +804,11 @@ Every task of a property file is a make target of its own
 result, its depth, its wall seconds and the processor seconds of sby and its
 engines, which is about the wall time of the task on a quiet core. A task that
 fails, times out or is left undecided fails the target, and so does a call of
-sby that outlives its own timeout of 840 seconds by a minute, unless
-``dv/formal/known_issues.list`` names the task with its reason. Each group has
+sby that outlives its task's own timeout by a minute, unless
+``dv/formal/known_issues.list`` names the task with its reason. The timeout
+is 1,800 seconds for every task but ``fit_counts`` (840), about twice the
+longest task on a core of its own, so that it stays a backstop on two cores.
+Each group has
 reach tasks that assert that the events its proofs are about never happen.
 They must fail within their depth, which shows that the depth reaches those
 events.
@@ -1148,11 +1151,9 @@ not looser than the formula.
 
 ``progress_bound_queue`` checks the same queue bound with the real queue
 manager and its pop slack. It is bounded at 31 steps, because bmc3 did not
-finish the 32nd step within the limit of 840 seconds. It now takes about 700
-processor seconds, twice the earlier figure, although nothing in its cone
-changed but the width of the refusal count, and a run of the tree before the
-change stopped at the limit under the same load. The figure may therefore owe
-much to the load, but it leaves little room under the limit on a quiet core.
+finish the 32nd step within the limit of 840 seconds that tasks had then. It
+now takes about 700 processor seconds, twice the earlier figure, although
+nothing in its cone changed but the width of the refusal count.
 
 ``progress_bound_class`` checks, with audio shaped, that class 0 waits at most
 three decisions and audio at most one, to 32 steps, each plus the refusal term
@@ -1184,120 +1185,99 @@ whole list was not run with it, so it was left out.
 Proof results
 ~~~~~~~~~~~~~
 
-The table gives each task's depth, result and processor seconds. A full run
-of ``make formal`` on the final tree was started on two cores (``FORMAL_JOBS=2``
-under ``taskset -c 0,1``) but stopped after four minutes, because the machine
-was loaded by other jobs (load average about 40 on eight cores) and the tasks
-ran four to five times slower than on a quiet core, so the run would not have
-ended in time. The row of ``fit_counts`` comes from its own make target on the
-final tree under the same load. The rows of ``order_count`` and
-``order_reach_count`` come from their own make targets after the rules were
-put in one block, on a machine with a load average of 14 to 18. The other
-five progress rows are from runs of their tasks after refused pops were
-counted, on a machine with a load average of about 23, and are also marked
-"final". The rows of ``order_queues``, ``order_rules``, ``fit_keeps``,
-``fit_start``, ``fit_unfit``, ``fit_reach`` and ``progress_bound_queue`` come
-from their own make targets after the queue manager's new pop rule went into
-the rule block, two at a time on a machine with a load average of 8 to 13.
-``fit_unfit`` stopped at its limit of 840 seconds after step 20 of its steps
-0 to 25. ``progress_bound_queue`` stopped at the same limit after step 29 of
-its steps 0 to 30, and its row is from the same task run by sby with a limit
-of 1,700 seconds, where it passed in 776 wall seconds.
-The rows marked "earlier" are from the last full run, with four tasks at a
-time on a quiet machine, on the tree before the stand-in. Their harness
-differs from the final tree only by logic outside their cone (the stand-in and
-the fit lemmas sit behind defines that these tasks do not set, and the
-stand-in's checker feeds only ``order_rules``), but they were not run again.
-A task that does not end with a pass gets no
-processor figure, and ``fit_counts`` ended undecided after 5 seconds.
+The table gives each task's depth, result and processor seconds from one
+run of ``make formal`` on the final tree, with ``FORMAL_JOBS=7`` on eight
+cores. It took 843 seconds of wall time, set by ``fit_counts``, which runs to
+its limit of 840 seconds with no answer and is named in
+``dv/formal/known_issues.list``. Every other task passed or, for a reach task,
+failed at the step it must. A task that does not end on its own gets no
+processor figure.
 
 .. table:: Proof tasks of ``make formal``
 
-   ====================  ========================================  ===========  =====  ==================  =========  ========
-   Task                  Properties                                Mode         Depth  Result              Processor  Run
+   ====================  ========================================  ===========  =====  ==================  =========
+   Task                  Properties                                Mode         Depth  Result              Processor
                                                                                                            seconds
-   ====================  ========================================  ===========  =====  ==================  =========  ========
-   cells_offer           An offered cell is free                   BMC          27     pass                86         earlier
-   cells_one_packet      Every used cell is in one live packet     BMC          19     pass                112        earlier
-   cells_events          Opens, chains, links, handoffs,           BMC          16     pass                137        earlier
+   ====================  ========================================  ===========  =====  ==================  =========
+   cells_offer           An offered cell is free                   BMC          27     pass                145
+   cells_one_packet      Every used cell is in one live packet     BMC          19     pass                124
+   cells_events          Opens, chains, links, handoffs,           BMC          16     pass                183
                          evictions, releases and splices name
                          whole packets in the right state
-   cells_ingress         All 13 cell checks with the real ingress  BMC          16     pass                30         earlier
-   cells_reach           A link, a discard, a release and an       reach        14     reached at step 13  8          earlier
+   cells_ingress         All 13 cell checks with the real ingress  BMC          16     pass                41
+   cells_reach           A link, a discard, a release and an       reach        14     reached at step 13  12
                          eviction splice
-   cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  181        earlier
-   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                620        final
+   cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  192
+   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                589
                          queue, pops at the head, evictions at
                          the tail
-   order_rules           The rules of the queue manager stand-in   BMC          16     pass                263        final
+   order_rules           The rules of the queue manager stand-in   BMC          16     pass                259
                          on the queue manager
-   order_count           Packet count and non-empty flag of every  k-induction  none   pass                11         final
+   order_count           Packet count and non-empty flag of every  k-induction  none   pass                11
                          queue, on the queue manager alone, with
                          ``lemma_held``
-   order_egress          Packets leave whole, in handoff order,    BMC          24     pass                62         earlier
+   order_egress          Packets leave whole, in handoff order,    BMC          24     pass                24
                          with their TKEEP
-   order_egress_user     Queue and class on the first beat         BMC          28     pass                27         earlier
-   order_reach_queues    A pop and an eviction of a queue of two   reach        16     reached at step 15  8          earlier
+   order_egress_user     Queue and class on the first beat         BMC          28     pass                22
+   order_reach_queues    A pop and an eviction of a queue of two   reach        16     reached at step 15  14
                          packets
-   order_reach_egress    A pop of a queue of two packets and a     reach        25     reached at step 24  26         earlier
+   order_reach_egress    A pop of a queue of two packets and a     reach        25     reached at step 24  33
                          packet out
-   order_reach_count     A queue of 16 packets, on the queue       reach        31     reached at step 30  10         final
+   order_reach_count     A queue of 16 packets, on the queue       reach        31     reached at step 30  12
                          manager alone
-   pushout_classes       Runs only for pushout arrivals, unlinks   BMC          40     pass                19         earlier
+   pushout_classes       Runs only for pushout arrivals, unlinks   BMC          40     pass                36
                          only in a run, victims of lower lossy
                          classes
-   pushout_apart         Victims neither written nor read, and     BMC          24     pass                39         earlier
+   pushout_apart         Victims neither written nor read, and     BMC          24     pass                47
                          the tail of their queue
-   pushout_reach         An eviction                               reach        22     reached at step 21  16         earlier
-   fit_decide_state      Admission's pools, map copies, control    k-induction  none   pass                4          final
+   pushout_reach         An eviction                               reach        22     reached at step 21  23
+   fit_decide_state      Admission's pools, map copies, control    k-induction  none   pass                4
                          state and counter enables
-   fit_decide_sums       F, s, the total check and the parts of    k-induction  none   pass                8          final
+   fit_decide_sums       F, s, the total check and the parts of    k-induction  none   pass                8
                          the reach in the decision cycle
-   fit_decide_margin     The reach and its folds add up to         k-induction  none   pass                5          final
+   fit_decide_margin     The reach and its folds add up to         k-induction  none   pass                5
                          F + E(c)
-   fit_decide            Refused exactly when F + E(c) < s, no     k-induction  none   pass                13         final
+   fit_decide            Refused exactly when F + E(c) < s, no     k-induction  none   pass                11
                          run for a refusal, victim classes,
                          admission alone
-   fit_decide_reach      A refusal for want of room and a run      reach        22     reached at step 20  22         final
+   fit_decide_reach      A refusal for want of room and a run      reach        22     reached at step 20  30
                          start
-   fit_run               Unlinks only for a request, confirmed     k-induction  none   pass                2          final
+   fit_run               Unlinks only for a request, confirmed     k-induction  none   pass                2
                          only in a run, lower victims, the run
                          ends on the victim that meets the
                          shortfall, pushout alone
-   fit_run_reach         A run ending on its second victim and an  reach        16     reached at step 12  2          final
+   fit_run_reach         A run ending on its second victim and an  reach        16     reached at step 12  3
                          unconfirmed speculative unlink
-   fit_counts            Counters within the buffer and equal to   k-induction  none   no answer           \-         final
+   fit_counts            Counters within the buffer and equal to   k-induction  none   no answer           \-
                          the ghost sums, against the stand-in,
                          with the lemmas
-   fit_unfit             An arrival that cannot fit is refused,    BMC          20     pass                148        final
+   fit_unfit             An arrival that cannot fit is refused,    BMC          20     pass                165
                          against the stand-in
-   fit_keeps             A refused arrival evicts nothing,         BMC          36     pass                11         earlier
+   fit_keeps             A refused arrival evicts nothing,         BMC          36     pass                17
                          evictions only for an arrival
-   fit_start             A run starts only when the arrival fits   BMC          21     pass                113        final
+   fit_start             A run starts only when the arrival fits   BMC          21     pass                105
                          with evictions
-   fit_reach             A refusal and an admission after a run    reach        26     reached at step 25  41         earlier
-   progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                35         final
+   fit_reach             A refusal and an admission after a run    reach        26     reached at step 25  38
+   progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                33
                          quantum 64 bytes (N = 10)
-   progress_queue_2048   Queue bound with refusals, every queue    k-induction  none   pass                81         final
+   progress_queue_2048   Queue bound with refusals, every queue    k-induction  none   pass                67
                          quantum 2,048 bytes (N = 65)
-   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  34         final
-   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                647        final
+   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  31
+   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                703
                          queue manager
-   progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                333        final
+   progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                262
                          1, each with its refusal term, through
                          refused pops, with the queue manager
-   progress_reach        Waits of class 0 and of audio             reach        30     reached at step 20  24         final
-   progress_reach_class  A wait of class 0 through a refused pop,  reach        32     reached at step 19  22         final
+   progress_reach        Waits of class 0 and of audio             reach        30     reached at step 20  24
+   progress_reach_class  A wait of class 0 through a refused pop,  reach        32     reached at step 19  22
                          with audio shaped
-   ====================  ========================================  ===========  =====  ==================  =========  ========
+   ====================  ========================================  ===========  =====  ==================  =========
 
-The processor seconds of the tasks that end on their own add up to about
-2,100, with the progress and fit rows as measured under load, and
-``fit_counts``, which runs to its limit, adds about 900 with the minute that
-sby is given to stop. These totals are sums of the rows, not a measured run of
-the target. ``fit_start`` runs to 21 steps, fewer than the 26 at which
-``fit_reach`` sees its events, so its depth does not show that it reaches a
-refusal.
+The processor seconds of the tasks that end on their own add up to 3,297,
+and ``fit_counts`` adds about 840, so the target needs about 69 processor
+minutes, or about 35 minutes of wall time on two cores. ``fit_start`` runs to
+21 steps, fewer than the 26 at which ``fit_reach`` sees its events, so its
+depth does not show that it reaches a refusal.
 
 Cells and queue order stay bounded. The free list runs through the buffer
 manager's link RAM and the packet lists through the queue manager's descriptor
