@@ -146,9 +146,11 @@ the test list, and a run is named by its make target.
    G2    The fit proofs assert only admission's outcomes     minor     Not done in the proofs. Both checks are bound          not covered by a proof
          and read neither the slack range nor the accept               checkers in simulation (utm_admit_sva,
          rule.                                                         utm_pop_slack_sva).
-   G3    No cover point shows the queue manager's own term   minor     Two cover points: a pop refused only because of the    utm_pop_slack_sva (c_own_pop_refuses, c_own_pop_exact),
-         deciding an outcome.                                          limited pop of the cycle before, and a pop that fits   which the top level cannot reach for the same reason.
-                                                                       exactly.                                               qmgr_unit meets both cases with its back-to-back pops.
+   G3    No cover point shows the queue manager's own term   minor     Not kept at the top level. Two cover points of the     qmgr_unit (back-to-back limited pops with a slack of
+         deciding an outcome.                                          case were written, but the top level cannot reach it   c1 + c2 and c1 + c2 - 1)
+                                                                       for the reason of G1, so make coverage failed on
+                                                                       them and they were taken out. qmgr_unit meets both
+                                                                       cases with its back-to-back pops.
    G4    The hazard list missed the step from the walk's     minor     Fixed with F1. The admission testbench's model         as F1
          last cycle to a request, which is F1.                         already takes the class of the descriptor cycle, as
                                                                        the queue manager now does.

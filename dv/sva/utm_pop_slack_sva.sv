@@ -2,21 +2,20 @@
 module utm_pop_slack_sva
   import utm_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         running,
-    input sum_t                         slack,
-    input logic                         pop_below,
-    input pkt_cells_t                   pop_cells,
-    input logic                         stage_valid,
-    input logic                         stage_unlink,
-    input logic                         stage_allowed,
-    input logic                         pop_limited,
-    input pkt_cells_t                   stage_cells,
-    input logic                         stage_pop_done,
-    input logic                         limited_popped,
-    input pkt_cells_t                   limited_cells,
-    input logic signed [CountWidth+1:0] slack_left
+    input logic       clk,
+    input logic       rst_n,
+    input logic       running,
+    input sum_t       slack,
+    input logic       pop_below,
+    input pkt_cells_t pop_cells,
+    input logic       stage_valid,
+    input logic       stage_unlink,
+    input logic       stage_allowed,
+    input logic       pop_limited,
+    input pkt_cells_t stage_cells,
+    input logic       stage_pop_done,
+    input logic       limited_popped,
+    input pkt_cells_t limited_cells
 );
 
   logic limited_check;
@@ -37,15 +36,6 @@ module utm_pop_slack_sva
   assert property (@(posedge clk) disable iff (!rst_n)
                    limited_check |-> stage_pop_done == (int'(stage_cells) <= int'(slack) - admit_spent));
 
-  // The queue manager's own term decides the outcome
-  c_own_pop_refuses :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  limited_check && limited_popped && slack_left < 0 &&
-                  slack_left >= -int'(limited_cells));
-  c_own_pop_exact :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  limited_check && limited_popped && slack_left == 0);
-
 endmodule
 
 bind utm_top utm_pop_slack_sva u_pop_slack_sva (
@@ -62,6 +52,5 @@ bind utm_top utm_pop_slack_sva u_pop_slack_sva (
     .stage_cells   (u_qmgr.stage_cells),
     .stage_pop_done(u_qmgr.stage_pop_done),
     .limited_popped(u_qmgr.limited_popped),
-    .limited_cells (u_qmgr.limited_cells),
-    .slack_left    (u_qmgr.slack_left)
+    .limited_cells (u_qmgr.limited_cells)
 );
