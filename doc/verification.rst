@@ -593,9 +593,9 @@ for it from 16 cycles on, on both simulators. These offsets grew by three
 cycles with the read latency of the data buffer. The worst latency is that of
 the first waiting sample.
 
-``make coverage`` merged the 61 Verilator runs of the same ``make test`` and
-measured 99.8 % of the RTL's lines (1,908 of 1,911) and 98.2 % of its branches
-(690 of 702), with no exclusion. It hit all 50 cover points: the 42 bins of
+``make coverage`` merged the 66 Verilator runs of ``make test`` in a run of
+``.ci/run`` on the final tree and measured 99.8 % of the RTL's lines (1,929 of
+1,932) and 98.3 % of its branches (696 of 708), with no exclusion. It hit all 50 cover points: the 42 bins of
 the covergroups and the eight cover properties of the bound proof checkers,
 of which ``reach_queue_bound`` is reached only by ``queue_bound``. The lines
 missed are default arms of state machines, and most of the branches missed
