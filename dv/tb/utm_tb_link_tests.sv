@@ -471,9 +471,9 @@ package utm_link_test_pkg;
       for (int i = 0; i < 2; i++) lower.push_back(env.packet(Wide, MaxLenBytes));
       for (int i = 0; i < Victims; i++) lower.push_back(env.packet(i % 8, MinLenBytes));
       settle(env, 100);
-      while (free_after_waiting(env) > 0 && error_count < error_limit) begin
+      while (utm_test_pkg::free_now(env) > 0 && error_count < error_limit) begin
         video.push_back(env.packet(LinkVideoQueue + env.rng.range(0, 7), MinLenBytes));
-        if (free_after_waiting(env) <= 0) settle(env, 50);
+        if (utm_test_pkg::free_now(env) <= 0) settle(env, 50);
       end
       env.check_registers(0);
 
@@ -500,18 +500,6 @@ package utm_link_test_pkg;
       env.wait_drained();
       env.check_registers();
     endtask
-
-    function int free_after_waiting(utm_env env);
-      utm_state st = env.model.branches[0];
-      int f = NumCells;
-      for (int k = 0; k < NumClasses; k++) begin
-        int floor = env.shadow.klass[k].reserve +
-            (env.shadow.klass[k].lossless ? env.shadow.klass[k].headroom : 0);
-        f -= (st.occupancy[k] > floor) ? st.occupancy[k] : floor;
-      end
-      foreach (env.ingress.waiting[i]) f -= env.ingress.waiting[i].cells();
-      return f;
-    endfunction
 
     // Video storms that refuse pops of class 1 while it is scheduled beside video
     task refused_pop_decision(utm_env env);
