@@ -136,26 +136,49 @@ module utm_qmgr_sva
   assert property (@(posedge clk) disable iff (!rst_n) link_taken |-> !write_valid[WriteDepth-2])
   else $error("link taken without room for its descriptor writes");
 
-  // Queue register invariants
-  for (genvar q = 0; q < NumQueues; q++) begin : g_queue
-    assert property (@(posedge clk) disable iff (!rst_n) (pkt_count[q] == '0) == !nonempty[q])
-    else $error("queue %0d nonempty flag disagrees with its packet count", q);
+  // Queue register invariants. Each is one check over a vector of every
+  // queue, because 64 checks of one queue each cost the simulator far more.
+  logic [NumQueues-1:0] flag_wrong;
+  logic [NumQueues-1:0] ends_apart;
+  logic [NumQueues-1:0] cells_wrong;
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pkt_count[q] == count_t'(1) |-> head[q] == tail[q] && head_length[q] == tail_length[q])
-    else $error("queue %0d holds one packet with head and tail apart", q);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        cell_count[q] >= pkt_count[q] && cell_count[q] <= count_t'(NumCells) &&
-        ((cell_count[q] == '0) == (pkt_count[q] == '0)))
-    else
-      $error(
-          "queue %0d cell count %0d wrapped or disagrees with %0d packets",
-          q,
-          cell_count[q],
-          pkt_count[q]
-      );
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      flag_wrong[q] = (pkt_count[q] == '0) != !nonempty[q];
+      ends_apart[q] = (pkt_count[q] == count_t'(1)) &&
+          !((head[q] == tail[q]) && (head_length[q] == tail_length[q]));
+      cells_wrong[q] = !((cell_count[q] >= pkt_count[q]) && (cell_count[q] <= count_t'(NumCells)) &&
+                         ((cell_count[q] == '0) == (pkt_count[q] == '0)));
+    end
   end
+
+  function automatic int lowest(logic [NumQueues-1:0] queues);
+    for (int q = 0; q < NumQueues; q++) begin
+      if (queues[q]) return q;
+    end
+    return -1;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n) flag_wrong == '0)
+  else $error("queue %0d nonempty flag disagrees with its packet count", lowest(flag_wrong));
+
+  assert property (@(posedge clk) disable iff (!rst_n) ends_apart == '0)
+  else $error("queue %0d holds one packet with head and tail apart", lowest(ends_apart));
+
+  assert property (@(posedge clk) disable iff (!rst_n) cells_wrong == '0)
+  else
+    $error(
+        "queue %0d cell count %0d wrapped or disagrees with %0d packets",
+        lowest(
+            cells_wrong
+        ),
+        cell_count[lowest(
+            cells_wrong
+        )],
+        pkt_count[lowest(
+            cells_wrong
+        )]
+    );
 
   // Unlink priority, confirm and the walk guard
   logic stage_holds;

@@ -99,18 +99,30 @@ module utm_sched_sva
     end
   end
 
-  for (genvar q = 0; q < NumQueues; q++) begin : g_queue
-    a_queue_deficit :
-    assert property (@(posedge clk) disable iff (!rst_n) started |-> queue_deficit[q] == queue_expected[q]);
+  // Every queue in one check, which costs the simulator far less than a check
+  // of each queue
+  logic [ NumQueues-1:0] deficit_wrong;
+  logic [ NumQueues-1:0] positive_wrong;
+  logic [NumClasses-1:0] class_deficit_wrong;
 
-    a_queue_positive :
-    assert property (@(posedge clk) disable iff (!rst_n) queue_positive[q] == (queue_deficit[q] > 0));
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      deficit_wrong[q]  = queue_deficit[q] != queue_expected[q];
+      positive_wrong[q] = queue_positive[q] != (queue_deficit[q] > 0);
+    end
+    for (int k = 0; k < NumClasses; k++) begin
+      class_deficit_wrong[k] = class_deficit[k] != class_expected[k];
+    end
   end
 
-  for (genvar k = 0; k < NumClasses; k++) begin : g_class
-    a_class_deficit :
-    assert property (@(posedge clk) disable iff (!rst_n) started |-> class_deficit[k] == class_expected[k]);
-  end
+  a_queue_deficit :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> deficit_wrong == '0);
+
+  a_queue_positive :
+  assert property (@(posedge clk) disable iff (!rst_n) positive_wrong == '0);
+
+  a_class_deficit :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> class_deficit_wrong == '0);
 
   // Decision window
   class_t last_shared;

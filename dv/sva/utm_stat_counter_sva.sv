@@ -13,19 +13,29 @@ module utm_stat_counter_sva #(
 );
 
   logic [Width-1:0] value;
+  logic [Width-1:0] expected;
+  logic             carried;
+  logic             stepped;
 
   assign value = {high + (Width - LowWidth)'(carry), low};
 
   default clocking cb @(posedge clk);
   endclocking
 
-  // The count moves by exactly the increment, wrapping at the full width
-  a_step :
-  assert property (disable iff (!rst_n) ##1 value == $past(value) + Width'($past(inc)));
+  // The count moves by exactly the increment, wrapping at the full width, and
+  // a carry is folded before the next one can arise. Both rules are one check
+  // on registers of the last cycle, because the simulator pays for each check
+  // of the several hundred counters in every cycle.
+  always_ff @(posedge clk) begin
+    expected <= value + Width'(inc);
+    carried  <= carry;
+    stepped  <= rst_n;
+  end
 
-  // A carry is folded before the next one can arise
-  a_carry_spaced :
-  assert property (disable iff (!rst_n) carry |=> !carry);
+  a_step :
+  assert property (disable iff (!rst_n) stepped |-> (value == expected) && !(carried && carry))
+  else
+    $error("count %0h where %0h was due, carry %b after carry %b", value, expected, carry, carried);
 
 endmodule
 
