@@ -193,12 +193,16 @@ def run_poppy(test, folder, elaborate):
 def build_verilator(sources, top, folder, jobs, coverage, optimize):
     options = []
     if coverage:
-        # Line and branch points of the testbench are left out; its cover points stay
+        # Line and branch points of all but the shipped RTL (the testbench and the
+        # macro models) are left out, and the cover points stay. Verilator names a
+        # file by the path it was read from, with the ".." of the nested lists in
+        # it, so each file is matched by its folder and name.
+        shipped = set(source_files(flatten(ROOT / "rtl" / "utm_top.f")))
         folder.mkdir(parents=True, exist_ok=True)
         control = folder / "coverage.vlt"
         control.write_text("`verilator_config\n" + "".join(
-            f'coverage_off -file "{path}"\n' for path in source_files(flatten(sources))
-            if not path.is_relative_to(ROOT / "rtl")))
+            f'coverage_off -file "*/{path.parent.name}/{path.name}"\n'
+            for path in source_files(flatten(sources)) if path not in shipped))
         options = ["--coverage-line", "--coverage-user", control]
     # The C++ is compiled at -O1, which took two thirds of the processor time of
     # the default -Os for the top-level model and ran its tests as fast. Models
