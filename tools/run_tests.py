@@ -171,7 +171,7 @@ def verdict(code, text, limit, log_path, kind="fail"):
     return None
 
 
-def run_poppy(test, folder, elaborate):
+def run_poppy(test, folder, elaborate, cache):
     sources = ["-F", test.sources, "--top", test.top]
     cpu = 0.0
     # A changed RTL copy is elaborated first, so a build error is not taken for a failing test
@@ -181,9 +181,10 @@ def run_poppy(test, folder, elaborate):
         if problem:
             return problem, cpu
     # One thread each, since its build threads otherwise take a second core. A
-    # fault that fires a checker every cycle would otherwise fill the disk.
+    # fault that fires a checker every cycle would otherwise fill the disk. The
+    # runs of one build share a cache, so a design is compiled once, not per test.
     command = ["poppy", "sim", *sources, "--seed", SEED, "--threads", "1", "--build-threads", "1",
-               "--stop-after-errors", str(ERROR_LIMIT)]
+               "--cache", cache, "--stop-after-errors", str(ERROR_LIMIT)]
     if test.random_module:
         command += [f"--two-state=random:{SEED}", "--two-state-module", test.random_module]
     code, seconds, text = run(command + test.plusargs, folder, "run.log", test.limit)
@@ -607,7 +608,8 @@ def main():
                           users[0].optimize),
                          built(users, folder)))
     if "poppy" in simulators:
-        jobs += [((1, order[test.name], 1), run_poppy, (test, build / test.name / "poppy", bool(args.rtl)),
+        jobs += [((1, order[test.name], 1), run_poppy,
+                  (test, build / test.name / "poppy", bool(args.rtl), build / "poppy-cache"),
                   finished("poppy", test)) for test in tests.values()]
     schedule(jobs, args.jobs)
 
