@@ -256,7 +256,7 @@ module sched_tb;
     used_class[0] = active_class;
     used_port[0] = active_port;
     publish();
-    repeat (4) @(posedge clk);
+    repeat (4) next_edge();
     rst_n <= 1'b1;
     cycle = 0;
     last_handshake = 0;
@@ -314,7 +314,7 @@ module sched_tb;
     longint debit_bytes;
     int debit_class;
 
-    @(posedge clk);
+    next_edge();
     cycle++;
     handshake = pop.valid && pop.ready;
     accepted_now = pop.done && pop.accepted;
@@ -528,29 +528,34 @@ module sched_tb;
         (longint'(dut.u_port_bucket.carry) <<< RateFracBits);
   endfunction
 
-  // A refused pop leaves the deficits of its queue and class as they were
+  // A refused pop leaves the deficits of its queue and class as they were. We
+  // compare them at the next edge in the process of the tests, since a forked
+  // check makes Verilator evaluate the design at the falling edges too.
+  bit refusal_due;
+  int refusal_queue;
+  int refusal_class;
   longint queue_deficit_before;
   longint class_deficit_before;
+
   task automatic check_refusal(int q, int k);
+    refusal_due = 1;
+    refusal_queue = q;
+    refusal_class = k;
     queue_deficit_before = queue_deficit(q);
     class_deficit_before = longint'(dut.class_deficit[k]);
-    fork
-      begin
-        @(posedge clk);
-        #0;
-        if (queue_deficit(
-                q
-            ) != queue_deficit_before ||
-                longint'(dut.class_deficit[k]) != class_deficit_before) begin
-          fail($sformatf("refused pop of queue %0d changed a deficit", q));
-        end
-      end
-    join_none
   endtask
 
-  // Run until the given number of accepted pops
-  task automatic run_pops(longint count);
-    while (pops < count) step();
+  task automatic next_edge();
+    @(posedge clk);
+    if (refusal_due) begin
+      refusal_due = 0;
+      if (queue_deficit(
+              refusal_queue
+          ) != queue_deficit_before ||
+              longint'(dut.class_deficit[refusal_class]) != class_deficit_before) begin
+        fail($sformatf("refused pop of queue %0d changed a deficit", refusal_queue));
+      end
+    end
   endtask
 
   task automatic check_shares(string what, longint bytes[], longint weight[]);
@@ -626,18 +631,50 @@ module sched_tb;
     end
   endtask
 
-  // Tests
-  task automatic test_strict();
-    int strict_low;
-    start("strict");
+  // Tests. Each test sets up its traffic and configuration, and names what ends
+  // its run, then run_test() steps the cycles and calls its closing checks. The
+  // loop lives in one place because Verilator copies a task into every caller,
+  // and step() is large.
+  longint stop_pops;
+  int stop_class;
+  longint stop_class_pops;
+  longint stop_cycles;
+  bit random_commits;
+  longint run_start;
+
+  function automatic bit running();
+    if (stop_cycles >= 0) return cycle - run_start < stop_cycles;
+    if (stop_class >= 0) return class_pops[stop_class] < stop_class_pops;
+    return pops < stop_pops;
+  endfunction
+
+  // Commits of random quanta while the test runs, one cycle in a thousand
+  task automatic random_commit();
+    if (!pending && $urandom_range(999) == 0) begin
+      for (int k = 0; k < NumClasses; k++) begin
+        shadow_class[k].quantum = QuantumWidth'($urandom_range(3000, 200));
+      end
+      for (int q = 0; q < NumQueues; q++)
+      shadow_quantum[q] = QuantumWidth'($urandom_range(3000, 200));
+      shadow_class[NumClasses-1].strict = !shadow_class[NumClasses-1].strict;
+      pending = 1;
+      pending_since = cycle;
+    end
+  endtask
+
+  int strict_low;
+
+  task automatic setup_strict();
     strict_low = (NumClasses > 2) ? NumClasses - 2 : NumClasses - 1;
     for (int k = strict_low; k < NumClasses; k++) active_class[k].strict = 1'b1;
     for (int q = 0; q < NumQueues; q++) begin
       if (queue_map[q] >= strict_low) fill(q, 40, 0, MinLenBytes, MaxLenBytes);
       else fill(q, 4, 1, MinLenBytes, MaxLenBytes);
     end
-    begin_run();
-    run_pops(2000);
+    stop_pops = 2000;
+  endtask
+
+  task automatic close_strict();
     for (int q = 0; q < NumQueues; q++) begin
       if (queue_map[q] >= strict_low && lengths[q].size() != 0) begin
         fail($sformatf("strict queue %0d still holds packets", q));
@@ -646,63 +683,65 @@ module sched_tb;
     report();
   endtask
 
-  task automatic test_dwrr();
-    longint weight[];
-    start("dwrr");
-    weight = new[NumClasses];
+  task automatic setup_dwrr();
     for (int k = 0; k < NumClasses; k++) begin
       active_class[k].quantum = QuantumWidth'(500 * (k + 1));
-      weight[k] = 500 * (k + 1);
     end
     for (int q = 0; q < NumQueues; q++)
       fill(q, 4, 1, MinLenBytes, 1518 < MaxLenBytes ? 1518 : MaxLenBytes);
-    begin_run();
-    run_pops(10000);
+    stop_pops = 10000;
+  endtask
+
+  task automatic close_dwrr();
+    longint weight[];
+    weight = new[NumClasses];
+    for (int k = 0; k < NumClasses; k++) weight[k] = 500 * (k + 1);
     check_shares("class", class_bytes, weight);
     report();
   endtask
 
-  task automatic test_drr();
+  task automatic setup_drr();
+    for (int i = 0; i < QueuesPerClass; i++) begin
+      active_quantum[i] = QuantumWidth'(300 * (i + 1));
+      fill(i, 4, 1, MinLenBytes, 1518 < MaxLenBytes ? 1518 : MaxLenBytes);
+    end
+    stop_pops = 10000;
+  endtask
+
+  task automatic close_drr();
     longint weight[];
     longint bytes [];
-    start("drr");
     weight = new[QueuesPerClass];
     bytes  = new[QueuesPerClass];
     for (int i = 0; i < QueuesPerClass; i++) begin
-      active_quantum[i] = QuantumWidth'(300 * (i + 1));
       weight[i] = 300 * (i + 1);
-      fill(i, 4, 1, MinLenBytes, 1518 < MaxLenBytes ? 1518 : MaxLenBytes);
+      bytes[i]  = queue_bytes[i];
     end
-    begin_run();
-    run_pops(10000);
-    for (int i = 0; i < QueuesPerClass; i++) bytes[i] = queue_bytes[i];
     check_shares("queue", bytes, weight);
     report();
   endtask
 
-  task automatic test_small_quantum();
-    start("small_quantum");
+  task automatic setup_small_quantum();
     drain_mode = Paced;
     for (int k = 0; k < NumClasses; k++) active_class[k].quantum = 16'd128;
     for (int q = 0; q < NumQueues; q++) begin
       active_quantum[q] = 16'd64;
       fill(q, 4, 1, MinLenBytes, MaxLenBytes);
     end
-    begin_run();
-    run_pops(600);
+    stop_pops = 600;
+  endtask
+
+  task automatic close_small_quantum();
     report();
     if (latency_max > DecisionLimit) begin
       fail($sformatf("decision took %0d cycles after the request", latency_max));
     end
   endtask
 
-  task automatic test_shaper();
-    longint start_cycle;
-    longint allowed;
-    longint sent;
-    int shaped_class;
+  int shaped_class;
+
+  task automatic setup_shaper();
     int packets;
-    start("shaper");
     exact = 0;
     shaped_class = 1;
     packets = (MaxLenBytes > 4096) ? 5 : 20;
@@ -710,22 +749,25 @@ module sched_tb;
     active_class[shaped_class].shaped = 1'b1;
     active_class[shaped_class].rate   = 21'(OneHundredMegabit);
     for (int q = 0; q < 2 * QueuesPerClass; q++) fill(q, 4, 1, MaxLenBytes, MaxLenBytes);
-    begin_run();
-    start_cycle = cycle;
-    while (class_pops[shaped_class] < packets) step();
+    stop_class = shaped_class;
+    stop_class_pops = packets;
+  endtask
+
+  task automatic close_shaper();
+    longint allowed;
+    longint sent;
     // The bucket starts empty, so the bytes with overhead may lead the rate by one packet
     sent = class_bytes[shaped_class] + class_pops[shaped_class] * active_port.overhead;
-    allowed = (cycle - start_cycle) * OneHundredMegabit >>> RateFracBits;
+    allowed = (cycle - run_start) * OneHundredMegabit >>> RateFracBits;
     $display("%s: %0d bytes of class %0d in %0d cycles, the shaper allows %0d", test_name, sent,
-             shaped_class, cycle - start_cycle, allowed);
+             shaped_class, cycle - run_start, allowed);
     if (sent > allowed + MaxLenBytes + active_port.overhead || sent < allowed) begin
       fail("shaped class is off its rate by more than one packet");
     end
     report();
   endtask
 
-  task automatic test_port_shaper();
-    start("port_shaper");
+  task automatic setup_port_shaper();
     exact = 0;
     active_class[NumClasses-1].strict = 1'b1;
     active_class[NumClasses-1].port_early = 1'b1;
@@ -736,16 +778,17 @@ module sched_tb;
       if (queue_map[q] == NumClasses - 1) fill(q, 30, 0, MinLenBytes, 256);
       else fill(q, 4, 1, MinLenBytes, 512);
     end
-    begin_run();
-    run_pops(400);
+    stop_pops = 400;
+  endtask
+
+  task automatic close_port_shaper();
     $display("%s: %0d decisions of the early class below a port bucket of zero", test_name,
              early_pops);
     if (early_pops == 0) fail("the early class never passed the port bucket below zero");
     report();
   endtask
 
-  task automatic test_buckets();
-    start("buckets");
+  task automatic setup_buckets();
     exact = 0;
     drain_mode = Paced;
     tready_percent = 50;
@@ -762,28 +805,26 @@ module sched_tb;
     active_port.burst = 20'($urandom_range(4000, 64));
     active_port.overhead = 8'($urandom_range(255));
     for (int q = 0; q < NumQueues; q++) fill(q, 4, 1, MinLenBytes, 256);
-    begin_run();
-    run_pops(6000);
-    report();
+    stop_pops = 6000;
   endtask
 
-  task automatic test_pause();
-    start("pause");
+  task automatic setup_pause();
     exact = 0;
     pause_percent = 40;
     active_class[NumClasses-1].strict = 1'b1;
     for (int q = 0; q < NumQueues; q++)
       fill(q, 4, 1, MinLenBytes, MaxLenBytes > 2048 ? 2048 : MaxLenBytes);
-    begin_run();
-    run_pops(4000);
+    stop_pops = 4000;
+  endtask
+
+  task automatic close_pause();
     $display("%s: while the strict class was paused, %0d pops of it and %0d of others", test_name,
              paused_strict_pops, paused_other_pops);
     if (paused_other_pops == 0) fail("no other class served while the strict class was paused");
     report();
   endtask
 
-  task automatic test_refuse();
-    start("refuse");
+  task automatic setup_refuse();
     ready_percent = 70;
     refuse_percent = 25;
     active_class[NumClasses-1].strict = 1'b1;
@@ -793,8 +834,10 @@ module sched_tb;
         fill(q, 60, 0, MinLenBytes, 1518 < MaxLenBytes ? 1518 : MaxLenBytes);
       else fill(q, 4, 1, MinLenBytes, 1518 < MaxLenBytes ? 1518 : MaxLenBytes);
     end
-    begin_run();
-    run_pops(5000);
+    stop_pops = 5000;
+  endtask
+
+  task automatic close_refuse();
     if (refusals == 0) fail("no pop was refused");
     report();
   endtask
@@ -802,8 +845,7 @@ module sched_tb;
   // One queue of a class has most of its pops refused while its siblings keep
   // sending. Every decision is checked against the model, and every wait of
   // the refused queue against the queue bound with its refusals counted.
-  task automatic test_refuse_round();
-    start("refuse_round");
+  task automatic setup_refuse_round();
     watch_queue = 0;
     watch_refuse_percent = 60;
     for (int q = 0; q < NumQueues; q++) begin
@@ -812,8 +854,10 @@ module sched_tb;
         fill(q, 4, 1, MinLenBytes, 1518 < MaxLenBytes ? 1518 : MaxLenBytes);
       end
     end
-    begin_run();
-    run_pops(3000);
+    stop_pops = 3000;
+  endtask
+
+  task automatic close_refuse_round();
     if (watch_refusals == 0) fail("no pop of the watched queue was refused");
     $display(
         "refuse_round: queue %0d served %0d times after %0d refusals, worst wait %0d decisions against a bound of %0d, %0d waits past the bound without refusals",
@@ -824,15 +868,16 @@ module sched_tb;
   // Every queue of class 0 is refused, as in a pushout storm whose slack fits
   // none of their heads. The refused queues must not unmark each other, so
   // class 0 drops out and class 1 is served.
-  task automatic test_refuse_all();
-    longint class_one_pops;
-    start("refuse_all");
+  task automatic setup_refuse_all();
     for (int q = 0; q < NumQueues; q++) begin
       if (queue_map[q] <= 1) fill(q, 4, 1, MinLenBytes, 1518 < MaxLenBytes ? 1518 : MaxLenBytes);
       refuse_always[q] = (queue_map[q] == 0);
     end
-    begin_run();
-    for (int i = 0; i < 4000; i++) step();
+    stop_cycles = 4000;
+  endtask
+
+  task automatic close_refuse_all();
+    longint class_one_pops;
     class_one_pops = class_pops[1];
     if (class_one_pops < 100) begin
       fail($sformatf("class 1 got %0d pops in 4000 cycles while class 0 was refused", class_one_pops
@@ -842,46 +887,86 @@ module sched_tb;
     report();
   endtask
 
-  task automatic test_apply();
-    start("apply");
+  task automatic setup_apply();
     for (int q = 0; q < NumQueues; q++)
       fill(q, 4, 1, MinLenBytes, 1518 < MaxLenBytes ? 1518 : MaxLenBytes);
-    begin_run();
-    while (pops < 6000) begin
-      if (!pending && $urandom_range(999) == 0) begin
-        for (int k = 0; k < NumClasses; k++) begin
-          shadow_class[k].quantum = QuantumWidth'($urandom_range(3000, 200));
-        end
-        for (int q = 0; q < NumQueues; q++)
-        shadow_quantum[q] = QuantumWidth'($urandom_range(3000, 200));
-        shadow_class[NumClasses-1].strict = !shadow_class[NumClasses-1].strict;
-        pending = 1;
-        pending_since = cycle;
-      end
-      step();
-    end
+    random_commits = 1;
+    stop_pops = 6000;
+  endtask
+
+  task automatic close_apply();
     if (apply_count == 0) fail("no commit was applied");
     report();
   endtask
 
+  task automatic run_test(string name);
+    start(name);
+    stop_pops = -1;
+    stop_class = -1;
+    stop_cycles = -1;
+    random_commits = 0;
+    case (name)
+      "strict": setup_strict();
+      "dwrr": setup_dwrr();
+      "drr": setup_drr();
+      "small_quantum": setup_small_quantum();
+      "shaper": setup_shaper();
+      "port_shaper": setup_port_shaper();
+      "buckets": setup_buckets();
+      "pause": setup_pause();
+      "refuse": setup_refuse();
+      "refuse_round": setup_refuse_round();
+      "refuse_all": setup_refuse_all();
+      "apply": setup_apply();
+      default: $fatal(1, "no test %s", name);
+    endcase
+    begin_run();
+    run_start = cycle;
+    while (running()) begin
+      if (random_commits) random_commit();
+      step();
+    end
+    case (name)
+      "strict": close_strict();
+      "dwrr": close_dwrr();
+      "drr": close_drr();
+      "small_quantum": close_small_quantum();
+      "shaper": close_shaper();
+      "port_shaper": close_port_shaper();
+      "pause": close_pause();
+      "refuse": close_refuse();
+      "refuse_round": close_refuse_round();
+      "refuse_all": close_refuse_all();
+      "buckets": report();
+      "apply": close_apply();
+      default: ;
+    endcase
+  endtask
+
   initial begin
     string only;
+    string names[$];
+    names = '{
+        "strict",
+        "dwrr",
+        "drr",
+        "small_quantum",
+        "refuse",
+        "refuse_round",
+        "refuse_all",
+        "apply",
+        "pause",
+        "buckets",
+        "port_shaper",
+        "shaper"
+    };
     errors = 0;
-    rst_n  = 1'b0;
+    rst_n = 1'b0;
     if (!$value$plusargs("test=%s", only)) only = "";
-    if (only == "" || only == "strict") test_strict();
-    if (only == "" || only == "dwrr") test_dwrr();
-    if (only == "" || only == "drr") test_drr();
-    if (only == "" || only == "small_quantum") test_small_quantum();
-    if (only == "" || only == "refuse") test_refuse();
-    if (only == "" || only == "refuse_round") test_refuse_round();
-    if (only == "" || only == "refuse_all") test_refuse_all();
-    if (only == "" || only == "apply") test_apply();
-    if (only == "" || only == "pause") test_pause();
-    if (only == "" || only == "buckets") test_buckets();
-    if (only == "" || only == "port_shaper") test_port_shaper();
-    if (only == "" || only == "shaper") test_shaper();
-    repeat (4) @(posedge clk);
+    foreach (names[i]) begin
+      if (only == "" || only == names[i]) run_test(names[i]);
+    end
+    repeat (4) next_edge();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
