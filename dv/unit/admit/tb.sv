@@ -122,6 +122,9 @@ module tb;
   packet write_list[$];
   packet link_fifo[$];
   packet queues[NumQueues][$];
+  // Cells of each queue, kept as packets are linked and leave, so that no
+  // cycle walks every packet
+  int queue_cells[NumQueues];
   packet reading[$];
   packet evicted[$];
 
@@ -542,11 +545,12 @@ module tb;
           count_slack_refused++;
         end else begin
           if (limited) spent_last = queues[q][0].cells;
-          next_pop_done = 1;
+          next_pop_done   = 1;
           next_pop_packet = queues[q].pop_front();
+          queue_cells[q] -= next_pop_packet.cells;
           // Charged to the class its queue has in the stage cycle, as the queue manager does
           next_pop_packet.klass = int'(cls.queue_class[q]);
-          next_pop_packet.due = cycle + 1 + random_range(1, release_max);
+          next_pop_packet.due   = cycle + 1 + random_range(1, release_max);
           reading.push_back(next_pop_packet);
         end
       end
@@ -562,6 +566,7 @@ module tb;
       if (queues[q].size() > 0 && queues[q][$].cell_ids[0] == stage_victim) begin
         next_unlink_accepted = 1;
         next_victim = queues[q].pop_back();
+        queue_cells[q] -= next_victim.cells;
         evicted.push_back(next_victim);
       end else begin
         count_unlink_refused++;
@@ -615,6 +620,7 @@ module tb;
         next_link_done   = 1;
         next_link_packet = link_fifo.pop_front();
         queues[next_link_packet.queue].push_back(next_link_packet);
+        queue_cells[next_link_packet.queue] += next_link_packet.cells;
       end else if (can_pop) begin
         stage_op = StagePop;
         stage_queue = pop_queue;
@@ -717,10 +723,8 @@ module tb;
     end
 
     for (int q = 0; q < NumQueues; q++) begin
-      int cells = 0;
-      for (int i = 0; i < queues[q].size(); i++) cells += queues[q][i].cells;
       qstate.nonempty[q]   <= queues[q].size() > 0;
-      qstate.cell_count[q] <= count_t'(cells);
+      qstate.cell_count[q] <= count_t'(queue_cells[q]);
       qstate.pkt_count[q]  <= count_t'(queues[q].size());
       if (queues[q].size() > 0) begin
         qstate.head[q] <= cell_t'(queues[q][0].cell_ids[0]);
@@ -1377,6 +1381,7 @@ module tb;
     previous_pool = p;
     model.map = m;
     for (int q = 0; q < NumQueues; q++) seen_class[q] = m[q];
+    queue_cells = '{default: 0};
     for (int c = 0; c < NumCells; c++) free_cells.push_back(c);
     cycle = 0;
     errors = 0;
