@@ -290,6 +290,7 @@ module sched_tb;
 
   // Deficits of the design against the model
   task automatic compare_deficits();
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) begin
       if (queue_deficit(q) != model.queue_deficit[q]) begin
         fail($sformatf(
@@ -634,7 +635,8 @@ module sched_tb;
   // Tests. Each test sets up its traffic and configuration, and names what ends
   // its run, then run_test() steps the cycles and calls its closing checks. The
   // loop lives in one place because Verilator copies a task into every caller,
-  // and step() is large.
+  // and step() is large. For the same reason the loops over all queues that
+  // call fill() or fail() are kept from being unrolled.
   longint stop_pops;
   int stop_class;
   longint stop_class_pops;
@@ -667,6 +669,7 @@ module sched_tb;
   task automatic setup_strict();
     strict_low = (NumClasses > 2) ? NumClasses - 2 : NumClasses - 1;
     for (int k = strict_low; k < NumClasses; k++) active_class[k].strict = 1'b1;
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) begin
       if (queue_map[q] >= strict_low) fill(q, 40, 0, MinLenBytes, MaxLenBytes);
       else fill(q, 4, 1, MinLenBytes, MaxLenBytes);
@@ -675,6 +678,7 @@ module sched_tb;
   endtask
 
   task automatic close_strict();
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) begin
       if (queue_map[q] >= strict_low && lengths[q].size() != 0) begin
         fail($sformatf("strict queue %0d still holds packets", q));
@@ -687,6 +691,7 @@ module sched_tb;
     for (int k = 0; k < NumClasses; k++) begin
       active_class[k].quantum = QuantumWidth'(500 * (k + 1));
     end
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++)
       fill(q, 4, 1, MinLenBytes, 1518 < MaxLenBytes ? 1518 : MaxLenBytes);
     stop_pops = 10000;
@@ -724,6 +729,7 @@ module sched_tb;
   task automatic setup_small_quantum();
     drain_mode = Paced;
     for (int k = 0; k < NumClasses; k++) active_class[k].quantum = 16'd128;
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) begin
       active_quantum[q] = 16'd64;
       fill(q, 4, 1, MinLenBytes, MaxLenBytes);
@@ -774,6 +780,7 @@ module sched_tb;
     active_port.shaped = 1'b1;
     active_port.rate = 21'h8000;
     active_port.burst = 20'd2000;
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) begin
       if (queue_map[q] == NumClasses - 1) fill(q, 30, 0, MinLenBytes, 256);
       else fill(q, 4, 1, MinLenBytes, 512);
@@ -804,6 +811,7 @@ module sched_tb;
     active_port.rate = 21'($urandom_range(21'h80000, 21'h10000));
     active_port.burst = 20'($urandom_range(4000, 64));
     active_port.overhead = 8'($urandom_range(255));
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) fill(q, 4, 1, MinLenBytes, 256);
     stop_pops = 6000;
   endtask
@@ -812,6 +820,7 @@ module sched_tb;
     exact = 0;
     pause_percent = 40;
     active_class[NumClasses-1].strict = 1'b1;
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++)
       fill(q, 4, 1, MinLenBytes, MaxLenBytes > 2048 ? 2048 : MaxLenBytes);
     stop_pops = 4000;
@@ -829,6 +838,7 @@ module sched_tb;
     refuse_percent = 25;
     active_class[NumClasses-1].strict = 1'b1;
     for (int k = 0; k < NumClasses; k++) active_class[k].quantum = QuantumWidth'(700 + 300 * k);
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) begin
       if (queue_map[q] == NumClasses - 1)
         fill(q, 60, 0, MinLenBytes, 1518 < MaxLenBytes ? 1518 : MaxLenBytes);
@@ -848,6 +858,7 @@ module sched_tb;
   task automatic setup_refuse_round();
     watch_queue = 0;
     watch_refuse_percent = 60;
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) begin
       if (queue_map[q] == 0) begin
         active_quantum[q] = QuantumWidth'(64 + 32 * q);
@@ -869,6 +880,7 @@ module sched_tb;
   // none of their heads. The refused queues must not unmark each other, so
   // class 0 drops out and class 1 is served.
   task automatic setup_refuse_all();
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) begin
       if (queue_map[q] <= 1) fill(q, 4, 1, MinLenBytes, 1518 < MaxLenBytes ? 1518 : MaxLenBytes);
       refuse_always[q] = (queue_map[q] == 0);
@@ -888,6 +900,7 @@ module sched_tb;
   endtask
 
   task automatic setup_apply();
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++)
       fill(q, 4, 1, MinLenBytes, 1518 < MaxLenBytes ? 1518 : MaxLenBytes);
     random_commits = 1;
