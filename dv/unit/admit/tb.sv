@@ -676,7 +676,6 @@ module tb;
     cur_discard_packet = next_discard_packet;
     cur_unlink_ready = chance(pct_unlink_ready);
     cur_splice_ready = chance(pct_splice_ready);
-    drive();
   endtask
 
   task automatic drive();
@@ -797,7 +796,7 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n) step();
-    else drive();
+    drive();
     cycle++;
   end
 
