@@ -434,6 +434,12 @@ package admit_model_pkg;
       return o;
     endfunction
 
+    // The same for every class, in one pass over the pending credits
+    function void settled_occupancies(output int o[NumClasses]);
+      o = occupancy;
+      foreach (pending[i]) o[pending[i].klass] -= pending[i].cells;
+    endfunction
+
     function int settled_in_flight(int k, input int lq[NumQueues]);
       return settled_occupancy(k) - class_linked(lq, k);
     endfunction

@@ -770,13 +770,15 @@ module tb;
   // equal the model's
   function automatic void check_counters(bit accept);
     int lq[NumQueues];
+    int settled[NumClasses];
     int total;
     if (model.busy || accept || cur_release || cur_discard || credit_last || adm.resp_valid) return;
     if (model.history_cycle[(cycle-1)%HistoryDepth] != cycle - 1) return;
     lq = model.history[(cycle-1)%HistoryDepth];
+    model.settled_occupancies(settled);
     total = 0;
     for (int k = 0; k < NumClasses; k++) begin
-      int o = model.settled_occupancy(k);
+      int o = settled[k];
       int i = o - model.class_linked(lq, k);
       total += o;
       if (int'(cls.occupancy[k]) != o || int'(cls.in_flight[k]) != i) begin
