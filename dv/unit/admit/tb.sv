@@ -249,6 +249,7 @@ module tb;
       p[AudioClass].xon = 3;
       p[0].reserve = 1;
     end
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) begin
       m[q] = q / (NumQueues / NumClasses);
     end
@@ -299,6 +300,7 @@ module tb;
         p[k].xon = random_range(0, 8);
       end
     end
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) begin
       m[q] = new_map ? random_range(0, NumClasses - 1) : model.map[q];
     end
@@ -339,6 +341,7 @@ module tb;
     if (fixed_queue >= 0) begin
       p.queue = fixed_queue;
     end else begin
+      /* verilator unroll_disable */
       for (int q = 0; q < NumQueues; q++) begin
         if (model.map[q] == k) choices.push_back(q);
       end
@@ -383,6 +386,7 @@ module tb;
     accept = adm.req_valid && adm.req_ready;
 
     // Walk steps took effect at the last edge
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) begin
       if (int'(cls.queue_class[q]) != seen_class[q]) begin
         if (!commit_open) fail($sformatf("queue %0d changed class with no commit", q));
@@ -401,6 +405,7 @@ module tb;
 
     // The last walk step moves its queue at the edge that ends the apply strobe
     if (apply_due) begin
+      /* verilator unroll_disable */
       for (int q = 0; q < NumQueues; q++) begin
         if (model.map[q] != commit_map[q]) fail($sformatf("walk missed queue %0d", q));
       end
@@ -819,6 +824,7 @@ module tb;
       cfg.shadow_pool[k].xoff = count_t'(p[k].xoff);
       cfg.shadow_pool[k].xon = count_t'(p[k].xon);
     end
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) cfg.shadow_map[q] = class_t'(m[q]);
     commit_pool = p;
     commit_map = m;
@@ -844,6 +850,7 @@ module tb;
            evicted.size() > 0 || cur_release || cur_discard || model.busy) begin
       @(negedge clk);
     end
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) begin
       while (queues[q].size() > 0 || reading.size() > 0) @(negedge clk);
     end
@@ -933,6 +940,7 @@ module tb;
     release_max = 4;
     pct_pop = 0;
     commit(p, m);
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) begin
       if (m[q] == 0) fill_class(q, MinLenBytes, NumCells * (q + 1) / (NumQueues / NumClasses));
     end
