@@ -122,6 +122,9 @@ module tb;
   packet write_list[$];
   packet link_fifo[$];
   packet queues[NumQueues][$];
+  // Cells of each queue, kept as packets are linked and leave, so that no
+  // cycle walks every packet
+  int queue_cells[NumQueues];
   packet reading[$];
   packet evicted[$];
 
@@ -246,6 +249,7 @@ module tb;
       p[AudioClass].xon = 3;
       p[0].reserve = 1;
     end
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) begin
       m[q] = q / (NumQueues / NumClasses);
     end
@@ -296,6 +300,7 @@ module tb;
         p[k].xon = random_range(0, 8);
       end
     end
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) begin
       m[q] = new_map ? random_range(0, NumClasses - 1) : model.map[q];
     end
@@ -336,6 +341,7 @@ module tb;
     if (fixed_queue >= 0) begin
       p.queue = fixed_queue;
     end else begin
+      /* verilator unroll_disable */
       for (int q = 0; q < NumQueues; q++) begin
         if (model.map[q] == k) choices.push_back(q);
       end
@@ -380,6 +386,7 @@ module tb;
     accept = adm.req_valid && adm.req_ready;
 
     // Walk steps took effect at the last edge
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) begin
       if (int'(cls.queue_class[q]) != seen_class[q]) begin
         if (!commit_open) fail($sformatf("queue %0d changed class with no commit", q));
@@ -398,6 +405,7 @@ module tb;
 
     // The last walk step moves its queue at the edge that ends the apply strobe
     if (apply_due) begin
+      /* verilator unroll_disable */
       for (int q = 0; q < NumQueues; q++) begin
         if (model.map[q] != commit_map[q]) fail($sformatf("walk missed queue %0d", q));
       end
@@ -542,11 +550,12 @@ module tb;
           count_slack_refused++;
         end else begin
           if (limited) spent_last = queues[q][0].cells;
-          next_pop_done = 1;
+          next_pop_done   = 1;
           next_pop_packet = queues[q].pop_front();
+          queue_cells[q] -= next_pop_packet.cells;
           // Charged to the class its queue has in the stage cycle, as the queue manager does
           next_pop_packet.klass = int'(cls.queue_class[q]);
-          next_pop_packet.due = cycle + 1 + random_range(1, release_max);
+          next_pop_packet.due   = cycle + 1 + random_range(1, release_max);
           reading.push_back(next_pop_packet);
         end
       end
@@ -562,6 +571,7 @@ module tb;
       if (queues[q].size() > 0 && queues[q][$].cell_ids[0] == stage_victim) begin
         next_unlink_accepted = 1;
         next_victim = queues[q].pop_back();
+        queue_cells[q] -= next_victim.cells;
         evicted.push_back(next_victim);
       end else begin
         count_unlink_refused++;
@@ -615,6 +625,7 @@ module tb;
         next_link_done   = 1;
         next_link_packet = link_fifo.pop_front();
         queues[next_link_packet.queue].push_back(next_link_packet);
+        queue_cells[next_link_packet.queue] += next_link_packet.cells;
       end else if (can_pop) begin
         stage_op = StagePop;
         stage_queue = pop_queue;
@@ -670,7 +681,6 @@ module tb;
     cur_discard_packet = next_discard_packet;
     cur_unlink_ready = chance(pct_unlink_ready);
     cur_splice_ready = chance(pct_splice_ready);
-    drive();
   endtask
 
   task automatic drive();
@@ -717,10 +727,8 @@ module tb;
     end
 
     for (int q = 0; q < NumQueues; q++) begin
-      int cells = 0;
-      for (int i = 0; i < queues[q].size(); i++) cells += queues[q][i].cells;
       qstate.nonempty[q]   <= queues[q].size() > 0;
-      qstate.cell_count[q] <= count_t'(cells);
+      qstate.cell_count[q] <= count_t'(queue_cells[q]);
       qstate.pkt_count[q]  <= count_t'(queues[q].size());
       if (queues[q].size() > 0) begin
         qstate.head[q] <= cell_t'(queues[q][0].cell_ids[0]);
@@ -767,13 +775,15 @@ module tb;
   // equal the model's
   function automatic void check_counters(bit accept);
     int lq[NumQueues];
+    int settled[NumClasses];
     int total;
     if (model.busy || accept || cur_release || cur_discard || credit_last || adm.resp_valid) return;
     if (model.history_cycle[(cycle-1)%HistoryDepth] != cycle - 1) return;
     lq = model.history[(cycle-1)%HistoryDepth];
+    model.settled_occupancies(settled);
     total = 0;
     for (int k = 0; k < NumClasses; k++) begin
-      int o = model.settled_occupancy(k);
+      int o = settled[k];
       int i = o - model.class_linked(lq, k);
       total += o;
       if (int'(cls.occupancy[k]) != o || int'(cls.in_flight[k]) != i) begin
@@ -793,7 +803,7 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n) step();
-    else drive();
+    drive();
     cycle++;
   end
 
@@ -814,6 +824,7 @@ module tb;
       cfg.shadow_pool[k].xoff = count_t'(p[k].xoff);
       cfg.shadow_pool[k].xon = count_t'(p[k].xon);
     end
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) cfg.shadow_map[q] = class_t'(m[q]);
     commit_pool = p;
     commit_map = m;
@@ -839,6 +850,7 @@ module tb;
            evicted.size() > 0 || cur_release || cur_discard || model.busy) begin
       @(negedge clk);
     end
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) begin
       while (queues[q].size() > 0 || reading.size() > 0) @(negedge clk);
     end
@@ -928,6 +940,7 @@ module tb;
     release_max = 4;
     pct_pop = 0;
     commit(p, m);
+    /* verilator unroll_disable */
     for (int q = 0; q < NumQueues; q++) begin
       if (m[q] == 0) fill_class(q, MinLenBytes, NumCells * (q + 1) / (NumQueues / NumClasses));
     end
@@ -1377,6 +1390,7 @@ module tb;
     previous_pool = p;
     model.map = m;
     for (int q = 0; q < NumQueues; q++) seen_class[q] = m[q];
+    queue_cells = '{default: 0};
     for (int c = 0; c < NumCells; c++) free_cells.push_back(c);
     cycle = 0;
     errors = 0;
