@@ -14,8 +14,8 @@ queue: depth 3
 ~queue: mode bmc
 reach_queue: depth 24
 reach_queue: expect fail
-# The queue part stops at 31 steps, because bmc3 does not finish the 32nd
-# within the limit.
+# The queue part stops at 31 steps, because bmc3 on CaDiCaL did not finish
+# the 32nd within the limit.
 bound_queue: depth 31
 bound_class: depth 32
 reach: depth 30
@@ -27,9 +27,11 @@ timeout 1800
 [engines]
 queue: smtbmc bitwuzla
 reach_queue: abc bmc3
-# The bound tasks run bmc3 on CaDiCaL, which takes their deepest steps in about
-# half the time of the default solver.
-bound: abc bmc3 -c
+# The bound tasks need a solver other than the default one, which takes about
+# twice as long on their deepest steps. CaDiCaL suits the queue bound, and
+# Glucose takes less than half the time of CaDiCaL on the class bound.
+bound_queue: abc bmc3 -c
+bound_class: abc bmc3 -g
 reach: abc bmc3
 reach_class: abc bmc3
 
