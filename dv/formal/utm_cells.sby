@@ -20,7 +20,15 @@ reach_recycle: expect fail
 timeout 1800
 
 [engines]
-abc bmc3
+# The offer and returned-cell tasks run bmc3 on CaDiCaL, which takes about half
+# the processor time of the default solver on them. The events task was slower
+# on CaDiCaL and on Glucose, and one_packet gained less than a quarter.
+offer: abc bmc3 -c
+reach_recycle: abc bmc3 -c
+one_packet: abc bmc3
+events: abc bmc3
+ingress: abc bmc3
+reach: abc bmc3
 
 [script]
 writer: read_slang -DUTM_SMALL -DUTM_FORMAL_CELLS -DUTM_FORMAL_REACH -DUTM_FORMAL_CELL_SOURCE -DUTM_FORMAL_FREE_ADMIT -DUTM_FORMAL_FREE_SCHED -DUTM_FORMAL_FREE_DEQ -F dv/formal/utm_formal.f --top utm_formal_top
