@@ -1082,7 +1082,11 @@ depth two, before the enable lemmas, the step gave no answer in ten minutes.
 In a diagnostic run of depth two (not a proof, because it assumes the counter
 relations in the cycle it checks), the lemmas other than the counter relations
 were inductive given those relations. The bound of the counts depends on the whole fit rule, because a run admits its
-arrival only once the shortfall is met. The task is a known issue.
+arrival only once the shortfall is met. Other engines were tried on the same
+task with the same lemmas, and none gave an answer within the 840 seconds:
+``abc pdr``, and the same induction on bitwuzla or on boolector in place of
+yices.
+The task is a known issue.
 
 ``fit_unfit`` checks the whole rule on the whole harness against the queue
 manager stand-in, bounded at 20 steps. That depth took 197 seconds of wall
@@ -1193,13 +1197,21 @@ its limit of 840 seconds with no answer and is named in
 failed at the step it must. A task that does not end on its own gets no
 processor figure.
 
+After that run three tasks moved to another solver of bmc3, at the same depth
+and with the same result, so their figures come from a run of each one's own
+target (``make formal-cells-offer``, ``make formal-cells-reach_recycle`` and
+``make formal-progress-bound_class``). The two cell tasks now run on CaDiCaL
+and the class bound on Glucose. Run side by side at the same load, the earlier
+solvers took 126, 141 and 243 processor seconds on them, and the new ones 68,
+71 and 100.
+
 .. table:: Proof tasks of ``make formal``
 
    ====================  ========================================  ===========  =====  ==================  =========
    Task                  Properties                                Mode         Depth  Result              Processor
                                                                                                            seconds
    ====================  ========================================  ===========  =====  ==================  =========
-   cells_offer           An offered cell is free                   BMC          27     pass                145
+   cells_offer           An offered cell is free                   BMC          27     pass                76
    cells_one_packet      Every used cell is in one live packet     BMC          19     pass                124
    cells_events          Opens, chains, links, handoffs,           BMC          16     pass                183
                          evictions, releases and splices name
@@ -1207,7 +1219,7 @@ processor figure.
    cells_ingress         All 13 cell checks with the real ingress  BMC          16     pass                41
    cells_reach           A link, a discard, a release and an       reach        14     reached at step 13  12
                          eviction splice
-   cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  192
+   cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  78
    order_queues          Counts, heads, tails and cells of every   BMC          16     pass                589
                          queue, pops at the head, evictions at
                          the tail
@@ -1265,7 +1277,7 @@ processor figure.
    progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  31
    progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                703
                          queue manager
-   progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                262
+   progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                100
                          1, each with its refusal term, through
                          refused pops, with the queue manager
    progress_reach        Waits of class 0 and of audio             reach        30     reached at step 20  24
@@ -1273,9 +1285,9 @@ processor figure.
                          with audio shaped
    ====================  ========================================  ===========  =====  ==================  =========
 
-The processor seconds of the tasks that end on their own add up to 3,297,
-and ``fit_counts`` adds about 840, so the target needs about 69 processor
-minutes, or about 35 minutes of wall time on two cores. ``fit_start`` runs to
+The processor seconds in the table add up to 2,952,
+and ``fit_counts`` adds about 840, so the target needs about 63 processor
+minutes, or about 32 minutes of wall time on two cores. ``fit_start`` runs to
 21 steps, fewer than the 26 at which ``fit_reach`` sees its events, so its
 depth does not show that it reaches a refusal.
 
