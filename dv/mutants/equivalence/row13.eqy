@@ -5,6 +5,13 @@
 # with every unit but the ingress and admission left as a box, and leave the
 # request handshake and admission's ready unmatched. Run by run.py in the row's
 # folder, where gold/ holds rtl/ and rtl/ the faulty copy.
+#
+# We try the sat strategy first, a single yosys run that closes a small
+# partition for about a tenth of the processor time of an sby run. What sat
+# leaves unknown within its depth and time limit goes on to the sby strategy,
+# and a failure found by either ends the proof. Admission's counters, queue
+# state and pushout choice named below are too wide for sat or cost it more than
+# sby, so they go straight to sby.
 
 [gold]
 read_slang --best-effort-hierarchy -F gold/sim_macros.f -F gold/utm_top.f --top utm_top
@@ -30,6 +37,44 @@ gate-nomatch *req_valid*
 
 [collect *]
 join *
+
+[strategy sat]
+use sat
+depth 2
+timeout 2
+noapply utm_top.u_admit.accept
+noapply utm_top.u_admit.fold_late_link_next
+noapply utm_top.u_admit.fold_late_next
+noapply utm_top.u_admit.fold_link_next
+noapply utm_top.u_admit.fold_pop_next
+noapply utm_top.u_admit.link_select
+noapply utm_top.u_admit.lookup_select
+noapply utm_top.u_admit.need_next
+noapply utm_top.u_admit.pool
+noapply utm_top.u_admit.pop_select
+noapply utm_top.u_admit.qstate.cell_count
+noapply utm_top.u_admit.qstate.head
+noapply utm_top.u_admit.qstate.head_length
+noapply utm_top.u_admit.qstate.pkt_count
+noapply utm_top.u_admit.qstate.tail
+noapply utm_top.u_admit.qstate.tail_length
+noapply utm_top.u_admit.queue_class
+noapply utm_top.u_admit.queue_pushout
+noapply utm_top.u_admit.reach_next
+noapply utm_top.u_admit.u_counters.excess_next
+noapply utm_top.u_admit.u_counters.flight_excess_late_next
+noapply utm_top.u_admit.u_counters.flight_excess_next
+noapply utm_top.u_admit.u_counters.in_flight_late_next
+noapply utm_top.u_admit.u_counters.in_flight_next
+noapply utm_top.u_admit.u_counters.occupancy_next
+noapply utm_top.u_admit.u_counters.over_headroom_next
+noapply utm_top.u_admit.u_counters.qstate.cell_count
+noapply utm_top.u_admit.u_counters.qstate.head
+noapply utm_top.u_admit.u_counters.qstate.head_length
+noapply utm_top.u_admit.u_counters.qstate.pkt_count
+noapply utm_top.u_admit.u_counters.qstate.tail
+noapply utm_top.u_admit.u_counters.qstate.tail_length
+noapply utm_top.u_ingress.request_load
 
 [strategy sby]
 use sby

@@ -3,6 +3,11 @@
 # ready_class again. We leave the nets that can differ unmatched, so the proof
 # follows them to the registers of the chosen pop. Run by run.py in the row's
 # folder, where gold/ holds rtl/ and rtl/ the faulty copy.
+#
+# We try the sat strategy first, a single yosys run that closes a small
+# partition for about a tenth of the processor time of an sby run. What sat
+# leaves unknown within its depth and time limit goes on to the sby strategy,
+# and a failure found by either ends the proof.
 
 [gold]
 read_slang --best-effort-hierarchy --allow-toplevel-iface-ports -F gold/utm_top.f --top utm_sched
@@ -28,6 +33,11 @@ gate-nomatch go
 
 [collect *]
 join *
+
+[strategy sat]
+use sat
+depth 2
+timeout 2
 
 [strategy sby]
 use sby
