@@ -41,15 +41,15 @@ def run_test(test, rtl, folder, options):
     return "passed"
 
 
-def prove(config, folder):
-    """Runs an equivalence proof of the copy in folder/rtl against rtl/; returns equivalent,
-    survived or an error."""
+def prove(config, folder, jobs):
+    """Runs an equivalence proof of the copy in folder/rtl against rtl/, with at most jobs
+    partitions at once; returns equivalent, survived or an error."""
     if not (ROOT / config).is_file():
         return f"error: no proof {config}"
     shutil.copytree(ROOT / "rtl", folder / "gold")
     log_path = folder / "eqy.log"
     where = log_path.relative_to(ROOT)
-    command = ["eqy", "-f", "-j", "4", "-d", "eqy", str(ROOT / config)]
+    command = ["eqy", "-f", "-j", str(jobs), "-d", "eqy", str(ROOT / config)]
     try:
         with open(log_path, "w") as log:
             process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
@@ -97,12 +97,12 @@ def prepare(folder, row=None):
     return True
 
 
-def mutant(row, build, options):
+def mutant(row, build, options, jobs):
     folder = build / row["id"]
     if not prepare(folder, row):
         return "line gone"
     if row["test"].endswith(".eqy"):
-        return prove(row["test"], folder)
+        return prove(row["test"], folder, jobs)
     status = run_test(row["test"], folder / "rtl", folder, options)
     return "survived" if status == "passed" else status
 
@@ -163,6 +163,7 @@ def main():
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     options = ["-j", "1", "--simulators", args.simulators]
+    jobs = max(1, args.jobs)
 
     # A line that moved keeps its row, and only a line whose text is gone leaves
     outcomes = {}
@@ -197,11 +198,11 @@ def main():
 
     live = sorted((row for row in chosen if row["id"] not in outcomes), key=lambda row: rank(row["test"]))
     tests = sorted({row["test"] for row in live if not row["test"].endswith(".eqy")}, key=rank)
-    with cf.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+    with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
         clean = dict(zip(tests, pool.map(lambda test: baseline(test, build, options), tests)))
         runnable = [row for row in live if clean.get(row["test"], "passed") == "passed"]
         outcomes.update(zip((row["id"] for row in runnable),
-                            pool.map(lambda row: mutant(row, build, options), runnable)))
+                            pool.map(lambda row: mutant(row, build, options, jobs), runnable)))
     for row in live:
         if row["id"] not in outcomes:
             outcomes[row["id"]] = f"error: {row['test']} fails on the unchanged RTL ({clean[row['test']]})"
