@@ -180,24 +180,36 @@ module utm_ghost_progress
     end
   end
 
+  // Rounds and shares from the map and the quanta alone. S(q) is the share
+  // of its class less its own, and a class with a zero quantum bounds none of
+  // its queues, so one pass over the queues gives both.
+  logic [ShareWidth:0] class_share[NumClasses];
+  logic [NumClasses-1:0] class_has_zero;
+
   always_comb begin
+    class_share = '{default: '0};
+    class_has_zero = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      class_share[cls.queue_class[q]] += (ShareWidth + 1)'((cfg.queue_quantum[q] + 63) >> 6);
+      if (cfg.queue_quantum[q] == '0) class_has_zero[cls.queue_class[q]] = 1'b1;
+    end
     for (int q = 0; q < NumQueues; q++) begin
       // ceil(L / Q) is one for any quantum of L or more, so the divider stays narrow.
       quantum_upto_max[q] = (cfg.queue_quantum[q] >= QuantumWidth'(MaxLenBytes)) ?
           span_t'(MaxLenBytes) : span_t'(cfg.queue_quantum[q]);
       rounds[q] = (quantum_upto_max[q] == '0) ? '0 :
           RoundWidth'((span_t'(MaxLenBytes) + quantum_upto_max[q] - 1'b1) / quantum_upto_max[q]) + 1'b1;
-      others[q] = '0;
-      queue_bounded[q] = (cfg.queue_quantum[q] != '0);
-      for (int j = 0; j < NumQueues; j++) begin
-        if ((j != q) && (cls.queue_class[j] == cls.queue_class[q])) begin
-          others[q] += ShareWidth'((cfg.queue_quantum[j] + 63) >> 6);
-          queue_bounded[q] &= (cfg.queue_quantum[j] != '0);
-        end
-      end
-      // A saturated refusal count lifts the bound, so the wait is never held
-      // to a bound it is not owed. The count saturates at 31 refusals, more
-      // than the pop outcomes of any bounded task, one a cycle after reset.
+      others[q] = ShareWidth'(class_share[cls.queue_class[q]] -
+                              (ShareWidth + 1)'((cfg.queue_quantum[q] + 63) >> 6));
+      queue_bounded[q] = !class_has_zero[cls.queue_class[q]];
+    end
+  end
+
+  // A saturated refusal count lifts the bound, so the wait is never held to a
+  // bound it is not owed. The count saturates at 31 refusals, more than the
+  // pop outcomes of any bounded task, one a cycle after reset.
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
       queue_bound[q] = (refusals[q] == '1) ? '1 :
           QueueWaitWidth'(rounds[q] * others[q]) + QueueWaitWidth'(refusals[q] * others[q]);
     end
