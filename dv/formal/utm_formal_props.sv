@@ -78,7 +78,16 @@ module utm_formal_props
       (!rst_n || !pushout_go || ((state[pushout_splice.first] == PktEvicted) &&
        used[pushout_splice.last] && (owner[pushout_splice.last] == pushout_splice.first) &&
        !has_next[pushout_splice.last])));
-  // The writer opens a packet or chains a cell one cycle after the take.
+  // Cells taken but in no live packet. The writer opens a packet or chains a
+  // cell one cycle after the take.
+  logic [NumCells-1:0] loose;
+
+  always_comb begin
+    for (int c = 0; c < NumCells; c++) begin
+      loose[c] = used[c] && (state[owner[c]] == PktIdle);
+    end
+  end
+
   cells_in_one_packet :
   assert property (@(posedge clk) (!rst_n || ((loose & ~taken_last) == '0)));
 `endif

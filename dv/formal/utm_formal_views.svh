@@ -7,7 +7,6 @@
   logic [NumCells-1:0] used_now;
   logic [NumCells-1:0] has_prev_now;
   pkt_state_e state_now[NumCells];
-  logic [NumCells-1:0] loose;
   logic [NumCells-1:0] taken_last;
   logic [NumCells-1:0] recycled;
   count_t writing_count;
@@ -30,7 +29,6 @@
       .used_now      (used_now),
       .has_prev_now  (has_prev_now),
       .state_now     (state_now),
-      .loose         (loose),
       .taken_last    (taken_last),
       .recycled      (recycled),
       .writing_count (writing_count),

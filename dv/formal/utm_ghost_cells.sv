@@ -19,7 +19,6 @@ module utm_ghost_cells
     output logic         [  NumCells-1:0] used_now,
     output logic         [  NumCells-1:0] has_prev_now,
     output pkt_state_e                    state_now     [NumCells],
-    output logic         [  NumCells-1:0] loose,
     output logic         [  NumCells-1:0] taken_last,
     output logic         [  NumCells-1:0] recycled,
     output logic         [CountWidth-1:0] writing_count,
@@ -153,13 +152,6 @@ module utm_ghost_cells
     end else begin
       taken_last <= taken_now;
       recycled   <= recycled | freed;
-    end
-  end
-
-  // Cells taken but in no live packet
-  always_comb begin
-    for (int c = 0; c < NumCells; c++) begin
-      loose[c] = used[c] && (state[owner[c]] == PktIdle);
     end
   end
 

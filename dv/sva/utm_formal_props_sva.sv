@@ -64,9 +64,23 @@ module utm_formal_props_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       pushout_go |-> ((state[pushout_splice.first] == PktEvicted) && used[pushout_splice.last] && (owner[pushout_splice.last] == pushout_splice.first) && !has_next[pushout_splice.last]));
 
-  // The writer opens a packet or chains a cell one cycle after the take.
-  cells_in_one_packet :
-  assert property (@(posedge clk) disable iff (!rst_n) ((loose & ~taken_last) == '0));
+  // Cells taken but in no live packet. The writer opens a packet or chains a
+  // cell one cycle after the take. The cell map is walked once at each edge,
+  // on the values from before it as a concurrent check samples them, because
+  // a walk at every change of the map costs the simulator far more.
+  int loose_cell;
+
+  always @(posedge clk) begin
+    loose_cell = -1;
+    for (int c = 0; c < NumCells; c++) begin
+      if (used[c] && !taken_last[c] && (state[owner[c]] == PktIdle)) loose_cell = c;
+    end
+    if (rst_n) begin
+      cells_in_one_packet :
+      assert (loose_cell < 0)
+      else $error("cell %0d is taken but in no live packet", loose_cell);
+    end
+  end
 
   // Packets: none lost, duplicated or reordered within a queue
   order_pop_head :
