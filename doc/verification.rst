@@ -796,7 +796,14 @@ arrival and its pushout run, and the decisions that every class and every
 queue has waited through. The properties compare the design with them. The
 same properties, on the same ghost models, are concurrent assertions in
 ``dv/sva/utm_formal_props_sva.sv``, which the top-level testbench binds into
-``utm_top`` in every test.
+``utm_top`` in every test. One of them, that every taken cell is in a live
+packet, is an immediate assertion there that walks the cell map once at each
+clock edge, on the values from before the edge, because a walk of 2,048 cells
+at every change of the map took a large share of each simulation. For the same
+reason the ghost models update only the cell or packet an event names, the
+per-queue rules of the queue manager and scheduler checkers are each one
+assertion over a vector of every queue, and each statistics counter has one
+assertion on registers of the last cycle.
 
 Every task of a property file is a make target of its own
 (``formal-<group>-<task>``). ``make formal`` runs them side by side on
