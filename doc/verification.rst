@@ -1196,21 +1196,23 @@ whole list was not run with it, so it was left out.
 Proof results
 ~~~~~~~~~~~~~
 
-The table gives each task's depth, result and processor seconds from one
-run of ``make formal`` on the final tree, with ``FORMAL_JOBS=7`` on eight
-cores. It took 843 seconds of wall time, set by ``fit_counts``, which runs to
-its limit of 840 seconds with no answer and is named in
+The table gives each task's depth, result and processor seconds from the
+``make formal`` of one run of ``.ci/run`` on the final tree, held to six cores
+(``FORMAL_JOBS=6``) while a second run held the other two cores of the
+machine. It took 846 seconds of wall time, set by ``fit_counts``, which runs
+to its limit of 840 seconds with no answer and is named in
 ``dv/formal/known_issues.list``. Every other task passed or, for a reach task,
 failed at the step it must. A task that does not end on its own gets no
 processor figure.
 
-After that run three tasks moved to another solver of bmc3, at the same depth
-and with the same result, so their figures come from a run of each one's own
-target (``make formal-cells-offer``, ``make formal-cells-reach_recycle`` and
-``make formal-progress-bound_class``). The two cell tasks now run on CaDiCaL
-and the class bound on Glucose. Run side by side at the same load, the earlier
-solvers took 126, 141 and 243 processor seconds on them, and the new ones 68,
-71 and 100.
+Three tasks run on another solver of bmc3 than the default, at the same depth
+and with the same result: the cell offer and returned-cell reach tasks on
+CaDiCaL and the class bound on Glucose. Run side by side at the same load on
+the ghost cell model of the time, the earlier solvers took 126, 141 and 243
+processor seconds on them, and the new ones 68, 71 and 100. The cell tasks
+became slower when the ghost cell model changed to updates of single cells
+(``cells_one_packet`` took 112 processor seconds before and 180 after, side
+by side), which the faster simulation of the model more than repays.
 
 .. table:: Proof tasks of ``make formal``
 
@@ -1218,48 +1220,48 @@ solvers took 126, 141 and 243 processor seconds on them, and the new ones 68,
    Task                  Properties                                Mode         Depth  Result              Processor
                                                                                                            seconds
    ====================  ========================================  ===========  =====  ==================  =========
-   cells_offer           An offered cell is free                   BMC          27     pass                76
-   cells_one_packet      Every used cell is in one live packet     BMC          19     pass                124
-   cells_events          Opens, chains, links, handoffs,           BMC          16     pass                183
+   cells_offer           An offered cell is free                   BMC          27     pass                70
+   cells_one_packet      Every used cell is in one live packet     BMC          19     pass                236
+   cells_events          Opens, chains, links, handoffs,           BMC          16     pass                251
                          evictions, releases and splices name
                          whole packets in the right state
-   cells_ingress         All 13 cell checks with the real ingress  BMC          16     pass                41
+   cells_ingress         All 13 cell checks with the real ingress  BMC          16     pass                45
    cells_reach           A link, a discard, a release and an       reach        14     reached at step 13  12
                          eviction splice
-   cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  78
-   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                589
+   cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  84
+   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                524
                          queue, pops at the head, evictions at
                          the tail
-   order_rules           The rules of the queue manager stand-in   BMC          16     pass                259
+   order_rules           The rules of the queue manager stand-in   BMC          16     pass                245
                          on the queue manager
-   order_count           Packet count and non-empty flag of every  k-induction  none   pass                11
+   order_count           Packet count and non-empty flag of every  k-induction  none   pass                10
                          queue, on the queue manager alone, with
                          ``lemma_held``
    order_egress          Packets leave whole, in handoff order,    BMC          24     pass                24
                          with their TKEEP
-   order_egress_user     Queue and class on the first beat         BMC          28     pass                22
-   order_reach_queues    A pop and an eviction of a queue of two   reach        16     reached at step 15  14
+   order_egress_user     Queue and class on the first beat         BMC          28     pass                19
+   order_reach_queues    A pop and an eviction of a queue of two   reach        16     reached at step 15  13
                          packets
-   order_reach_egress    A pop of a queue of two packets and a     reach        25     reached at step 24  33
+   order_reach_egress    A pop of a queue of two packets and a     reach        25     reached at step 24  32
                          packet out
    order_reach_count     A queue of 16 packets, on the queue       reach        31     reached at step 30  12
                          manager alone
-   pushout_classes       Runs only for pushout arrivals, unlinks   BMC          40     pass                36
+   pushout_classes       Runs only for pushout arrivals, unlinks   BMC          40     pass                37
                          only in a run, victims of lower lossy
                          classes
-   pushout_apart         Victims neither written nor read, and     BMC          24     pass                47
+   pushout_apart         Victims neither written nor read, and     BMC          24     pass                42
                          the tail of their queue
    pushout_reach         An eviction                               reach        22     reached at step 21  23
-   fit_decide_state      Admission's pools, map copies, control    k-induction  none   pass                4
+   fit_decide_state      Admission's pools, map copies, control    k-induction  none   pass                3
                          state and counter enables
-   fit_decide_sums       F, s, the total check and the parts of    k-induction  none   pass                8
+   fit_decide_sums       F, s, the total check and the parts of    k-induction  none   pass                7
                          the reach in the decision cycle
-   fit_decide_margin     The reach and its folds add up to         k-induction  none   pass                5
+   fit_decide_margin     The reach and its folds add up to         k-induction  none   pass                4
                          F + E(c)
-   fit_decide            Refused exactly when F + E(c) < s, no     k-induction  none   pass                11
+   fit_decide            Refused exactly when F + E(c) < s, no     k-induction  none   pass                10
                          run for a refusal, victim classes,
                          admission alone
-   fit_decide_reach      A refusal for want of room and a run      reach        22     reached at step 20  30
+   fit_decide_reach      A refusal for want of room and a run      reach        22     reached at step 20  29
                          start
    fit_run               Unlinks only for a request, confirmed     k-induction  none   pass                2
                          only in a run, lower victims, the run
@@ -1270,31 +1272,31 @@ solvers took 126, 141 and 243 processor seconds on them, and the new ones 68,
    fit_counts            Counters within the buffer and equal to   k-induction  none   no answer           \-
                          the ghost sums, against the stand-in,
                          with the lemmas
-   fit_unfit             An arrival that cannot fit is refused,    BMC          20     pass                165
+   fit_unfit             An arrival that cannot fit is refused,    BMC          20     pass                150
                          against the stand-in
-   fit_keeps             A refused arrival evicts nothing,         BMC          36     pass                17
+   fit_keeps             A refused arrival evicts nothing,         BMC          36     pass                16
                          evictions only for an arrival
-   fit_start             A run starts only when the arrival fits   BMC          21     pass                105
+   fit_start             A run starts only when the arrival fits   BMC          21     pass                97
                          with evictions
-   fit_reach             A refusal and an admission after a run    reach        26     reached at step 25  38
-   progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                33
+   fit_reach             A refusal and an admission after a run    reach        26     reached at step 25  36
+   progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                34
                          quantum 64 bytes (N = 10)
-   progress_queue_2048   Queue bound with refusals, every queue    k-induction  none   pass                67
+   progress_queue_2048   Queue bound with refusals, every queue    k-induction  none   pass                53
                          quantum 2,048 bytes (N = 65)
-   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  31
-   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                703
+   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  40
+   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                760
                          queue manager
-   progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                100
+   progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                105
                          1, each with its refusal term, through
                          refused pops, with the queue manager
-   progress_reach        Waits of class 0 and of audio             reach        30     reached at step 20  24
-   progress_reach_class  A wait of class 0 through a refused pop,  reach        32     reached at step 19  22
+   progress_reach        Waits of class 0 and of audio             reach        30     reached at step 20  22
+   progress_reach_class  A wait of class 0 through a refused pop,  reach        32     reached at step 19  20
                          with audio shaped
    ====================  ========================================  ===========  =====  ==================  =========
 
-The processor seconds in the table add up to 2,952,
-and ``fit_counts`` adds about 840, so the target needs about 63 processor
-minutes, or about 32 minutes of wall time on two cores. ``fit_start`` runs to
+The processor seconds in the table add up to 3,070,
+and ``fit_counts`` adds about 840, so the target needs about 65 processor
+minutes, or about 33 minutes of wall time on two cores. ``fit_start`` runs to
 21 steps, fewer than the 26 at which ``fit_reach`` sees its events, so its
 depth does not show that it reaches a refusal.
 
