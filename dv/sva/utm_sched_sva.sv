@@ -116,13 +116,16 @@ module utm_sched_sva
   end
 
   a_queue_deficit :
-  assert property (@(posedge clk) disable iff (!rst_n) started |-> deficit_wrong == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> deficit_wrong == '0)
+  else $error("deficits of queues %h differ from the rules", deficit_wrong);
 
   a_queue_positive :
-  assert property (@(posedge clk) disable iff (!rst_n) positive_wrong == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) positive_wrong == '0)
+  else $error("positive flags of queues %h disagree with their deficits", positive_wrong);
 
   a_class_deficit :
-  assert property (@(posedge clk) disable iff (!rst_n) started |-> class_deficit_wrong == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> class_deficit_wrong == '0)
+  else $error("deficits of classes %h differ from the rules", class_deficit_wrong);
 
   // Decision window
   class_t last_shared;
