@@ -810,11 +810,12 @@ Every task of a property file is a make target of its own
 ``FORMAL_JOBS`` cores, the longest first, and prints one line per task: its
 result, its depth, its wall seconds and the processor seconds of sby and its
 engines, which is about the wall time of the task on a quiet core. A task that
-fails, times out or is left undecided fails the target, and so does a call of
-sby that outlives its task's own timeout by a minute, unless
-``dv/formal/known_issues.list`` names the task with its reason. The timeout
-is 1,800 seconds for every task but ``fit_counts`` (840), about twice the
-longest task on a core of its own, so that it stays a backstop on two cores.
+fails, times out or is left undecided fails the target unless
+``dv/formal/known_issues.list`` names it with that outcome (see Tests,
+coverage, proofs and mutants in the README). A call of sby that outlives its
+task's own timeout by a minute is killed and fails the target in any case. The
+timeout is 1,800 seconds for every task but ``fit_counts`` (840), about twice
+the longest task on a core of its own, so that it stays a backstop on two cores.
 Each group has
 reach tasks that assert that the events its proofs are about never happen.
 They must fail within their depth, which shows that the depth reaches those
