@@ -27,6 +27,10 @@ GOAL = 90
 RUNS_FILE = "coverage-runs.json"
 PLAN = ROOT / "doc" / "verification.rst"
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
+KNOWN = ROOT / "dv" / "known_issues.list"
+# Problems that a line of the known-issues list can excuse. A failed build and
+# a crash never are, because they are faults of the tools or the runner.
+EXCUSABLE = ("fail", "timeout")
 
 
 class Problem(str):
@@ -76,14 +80,24 @@ def read_tests(path):
     return tests
 
 
-def read_known(path):
+def read_known(path, tests):
+    """The excused outcome and the reason of each listed test."""
     known = {}
-    for number, line in enumerate(path.read_text().splitlines() if path.is_file() else [], 1):
-        words = line.split("#", 1)[0].split(None, 1)
-        if len(words) == 1:
-            raise ValueError(f"{path.relative_to(ROOT)}:{number}: {words[0]} has no reason")
-        if words:
-            known[words[0]] = words[1].strip()
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split("#", 1)[0].split(None, 2)
+        if not words:
+            continue
+        where = f"{path.relative_to(ROOT)}:{number}"
+        if len(words) < 3:
+            raise ValueError(f"{where}: expected a test, its outcome and the reason")
+        name, outcome, reason = words
+        if outcome not in EXCUSABLE:
+            raise ValueError(f"{where}: unknown outcome {outcome}")
+        if name not in tests:
+            raise ValueError(f"{where}: no test {name}")
+        if name in known:
+            raise ValueError(f"{where}: {name} is listed twice")
+        known[name] = (outcome, reason.strip())
     return known
 
 
@@ -472,13 +486,19 @@ def report_coverage(tests, runs, build, status):
 
 
 def judged(simulator, name, problem, kind, seconds, cpu, known):
-    """The outcome of one run against the known-issues list, printed as it comes."""
+    """The outcome of one run against the known-issues list, printed as it comes.
+    A failure of a listed test is excused only for the kind that its line names."""
+    excused, reason = known.get(name, (None, None))
+    where = KNOWN.relative_to(ROOT)
     if problem is None:
-        status = "XPASS" if name in known else "PASS"
-        note = "listed as a known issue" if name in known else ""
+        status = "XPASS" if excused else "PASS"
+        note = f"listed in {where}" if excused else ""
+    elif kind == excused:
+        status = "KNOWN"
+        note = f"{problem} (known issue, {kind}: {reason})"
     else:
-        status = "KNOWN" if name in known else "FAIL"
-        note = problem + (f" (known issue: {known[name]})" if name in known else "")
+        status = "FAIL"
+        note = problem + (f" ({where} excuses only its {excused})" if excused else "")
     print(f"{status:5}  {simulator:9}  {name:32}  {seconds:7.1f} s  {cpu:7.1f} s cpu  {note}".rstrip(),
           flush=True)
     return {"test": name, "simulator": simulator, "status": status, "kind": kind if problem else "pass",
@@ -490,9 +510,23 @@ def tally(outcomes, coverage):
     CI log's last count is that of the test target."""
     count = {status: sum(1 for item in outcomes if item["status"] == status)
              for status in ("PASS", "XPASS", "KNOWN", "FAIL")}
+
+    # A listed test that passes on every simulator fails, so that its line goes.
+    # Passing on one alone is only reported, since it may fail on the other.
+    runs = {}
+    for item in outcomes:
+        runs.setdefault(item["test"], []).append(item)
+    cleared = sorted(name for name, items in runs.items()
+                     if {item["simulator"] for item in items} == set(SIMULATORS)
+                     and all(item["status"] == "XPASS" for item in items))
+    for name in cleared:
+        print(f"{name} passed on every simulator, so its line in {KNOWN.relative_to(ROOT)} must go")
+    wrong = len(cleared) * len(SIMULATORS)
+
     print(f"known issues: {count['KNOWN']} failed as listed, {count['XPASS']} passed though listed")
-    print(f"{'coverage runs: ' if coverage else ''}{count['PASS'] + count['XPASS']} passed, {count['FAIL']} failed")
-    return count["FAIL"]
+    print(f"{'coverage runs: ' if coverage else ''}{count['PASS'] + count['XPASS'] - wrong} passed, "
+          f"{count['FAIL'] + wrong} failed")
+    return count["FAIL"] + wrong
 
 
 def main():
@@ -520,7 +554,7 @@ def main():
     # Lists, and the runs of rtl/ itself keep coverage for the coverage target
     try:
         tests = read_tests(ROOT / "dv" / "tests.list")
-        known = read_known(ROOT / "dv" / "known_issues.list")
+        known = read_known(KNOWN, tests)
         missing = [name for name in args.tests if name not in tests]
         if missing:
             raise ValueError(f"no test {' '.join(missing)}")
@@ -613,7 +647,11 @@ def main():
                   finished("poppy", test)) for test in tests.values()]
     schedule(jobs, args.jobs)
 
-    # Outcomes
+    # Outcomes, and a failure for any run that left none
+    done = {(item["test"], item["simulator"]) for item in outcomes}
+    outcomes += [judged(simulator, name, Problem("crash", "the runner recorded no outcome"), "crash",
+                        0.0, 0.0, known)
+                 for name in tests for simulator in simulators if (name, simulator) not in done]
     outcomes.sort(key=lambda item: (order[item["test"]], item["simulator"]))
     if collect:
         runs = {item["test"]: {key: item[key] for key in ("kind", "seconds", "cpu")} | {"note": item["problem"]}
