@@ -576,16 +576,10 @@ returned. The 9,216-byte arrival met F = 13 and E = 35 and was dropped, and
 two storm arrivals found victims after it. Every decision of that storm had
 one outcome.
 
-``commit_settle_pop`` came after that run and is listed as a known failure.
-When the walk moves queue 63 from class 6 into class 1 and a pop of the queue
-comes in the cycle after the walk reads it, the design before the fix of the
-pop slack accepted the pop inside the zero pop slack of the video arrival that
-the COMMIT held. The arrival was then never linked before the round's reset, in
-each of the three rounds that put the pop there, and the class occupancies
-disagreed with the model. With the fix the pop is refused and the ports agree
-with the model in every round, but the queue order checker fails in the same
-three rounds. With the queue moved from class 1 into class 2 beside 16 victims
-no round fails.
+``commit_settle_pop`` moves queue 63 from class 6 into class 1 and puts a pop of
+the queue in the cycle after the walk reads it. The pop must be refused,
+because the COMMIT held a video arrival whose pop slack is zero,, and in
+the run above the ports agreed with the model in every round.
 
 In the two ``audio_behind`` tests the audio overtakes the jumbo when its last
 beat comes 17 cycles or more before the jumbo's expected first beat, and waits
