@@ -578,7 +578,7 @@ one outcome.
 
 ``commit_settle_pop`` moves queue 63 from class 6 into class 1 and puts a pop of
 the queue in the cycle after the walk reads it. The pop must be refused,
-because the COMMIT held a video arrival whose pop slack is zero,, and in
+because the COMMIT held a video arrival whose pop slack is zero, and in
 the run above the ports agreed with the model in every round.
 
 In the two ``audio_behind`` tests the audio overtakes the jumbo when its last
