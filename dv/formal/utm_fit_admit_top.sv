@@ -221,8 +221,9 @@ module utm_fit_admit_top
   // Counters within the buffer and their copies in agreement. The counts task
   // states these for admission and pushout together, but its induction is not
   // yet closed. Without them a free walk or credit could wrap one copy and not
-  // another.
-  typedef logic signed [CountWidth+3:0] tally_t;
+  // another. Tallies take the pool width, which holds twice the largest count
+  // of every class together.
+  typedef logic signed [PoolWidth-1:0] tally_t;
 
   tally_t occupancy_sum;
 

@@ -185,7 +185,15 @@ module utm_formal_props
   // packets that are admitted, being written, queued, handed off, read or evicted
   // and not yet credited, plus its pending credits. In-flight cells leave out
   // the queued packets, except a link that admission has not yet seen.
-  typedef logic signed [CountWidth+3:0] tally_t;
+
+  // Tallies hold, with a sign and whatever the counters hold, the cells of
+  // every queue together and MaxPktCells cells for each packet of one queue
+  localparam int unsigned QueuesTallyWidth = CountWidth + QueueWidth + 2;
+  localparam int unsigned ShapeTallyWidth = $clog2(MaxPktCells * (2 ** CountWidth) + 1) + 1;
+  localparam int unsigned TallyWidth =
+      (QueuesTallyWidth > ShapeTallyWidth) ? QueuesTallyWidth : ShapeTallyWidth;
+
+  typedef logic signed [TallyWidth-1:0] tally_t;
 
   logic walk_ok;
   logic deciding;

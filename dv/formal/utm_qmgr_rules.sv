@@ -41,7 +41,12 @@ module utm_qmgr_rules
   // Both users read the queue registers from qstate and see the grants on the
   // ready signals, so the stand-in keeps exactly the rules that the checker
   // proves on the queue manager.
-  typedef logic signed [CountWidth+3:0] span_t;
+
+  // Wide enough for MaxPktCells cells in each packet that a count can name,
+  // with a sign, because one queue can hold a packet in every cell
+  localparam int unsigned SpanWidth = $clog2(MaxPktCells * (2 ** CountWidth) + 1) + 1;
+
+  typedef logic signed [SpanWidth-1:0] span_t;
 
   logic   busy;
   logic   pop_guarded;
