@@ -8,8 +8,15 @@ module utm_ghost_config
     output class_pool_cfg_t pool [NumClasses]
 );
 
+  // In reset we load the reset values rather than the shadow, because the
+  // shadow is cleared by the same edge and a reset of one edge would leave
+  // its old values here
   always_ff @(posedge clk) begin
-    if (!rst_n || (cfg.ing_pending && cfg.ing_applied)) begin
+    if (!rst_n) begin
+      for (int k = 0; k < NumClasses; k++) begin
+        pool[k] <= reset_pool(k);
+      end
+    end else if (cfg.ing_pending && cfg.ing_applied) begin
       pool <= cfg.shadow_pool;
     end
   end

@@ -70,8 +70,10 @@ module utm_tb_walk_cover
   always @(posedge clk) begin
     automatic longint now = utm_tb_pkg::cycle;
     if (rst_n !== 1'b1) begin
-      published = cls.queue_class;
       for (int q = 0; q < NumQueues; q++) begin
+        // The reset map, not the published one, because this edge clears the
+        // map and a reset of one edge would take its old classes for a walk
+        published[q] = reset_queue_class(q);
         read_at[q] = -1;
         for (int kind = 0; kind < WalkKinds; kind++) begin
           taken_next[kind][q] = 0;
