@@ -16,7 +16,11 @@ The files sit in ``dv/tb``. ``tb_top`` instantiates the block, the clock and the
 reset, and picks the test named by ``+UTM_TEST=name``. It checks that
 ``s_axis_tready``, ``m_axis_tvalid``, PREADY and PSLVERR are low in every cycle
 of a reset, ``pause_tx`` and ``irq`` from its second cycle on, and that every
-control output is known outside it.
+control output is known outside it. A reset holds ``rst_n`` low for as many
+rising edges as the test asks for. A reset of one edge lifts ``rst_n`` at the
+falling edge after it, because the checkers' ``disable iff`` reads ``rst_n`` as
+it stands after the edge, and a release in the time step of the edge would
+have them judge the reset cycle from the state before it.
 
 .. table:: Bus-functional models
 
@@ -269,6 +273,9 @@ under their own names.
                                 late, wrong last TKEEP, among good packets of one queue
    full_buffer                  Fill past every pool with the egress paused, drain, fill    threshold, no-room and lossless
                                 again to at least every reserve                             drops, pushout
+   one_queue_full               Class 0 reserve 2,048, every other reserve and headroom 0,  all 2,048 admitted and out in
+                                2,048 packets of 64 to 128 bytes into queue 0 with          order, occupancy and counters
+                                ``pause_rx`` at FF, then the egress released                against the model
    one_packet_queues            Every queue with one packet, and a link meeting the pop     link and pop pending at a
                                 of the only packet of a queue (150 times)                   decision
    packet_sizes                 64 to 96, 120 to 136 and 9,184 to 9,216 bytes, 1,500 and    every last-beat fill
@@ -277,6 +284,10 @@ under their own names.
                                 port in the first cycle after it, with reads in traffic     mid-traffic reads
                                 across the resets
    random_init                  Random start state of every flop and RAM, short reset       reset values, traffic after
+   reset_one_edge               Random start state and a reset of one edge, then four       every first-cycle check, reads
+                                resets of one edge in mid-traffic, each after a COMMIT of   in traffic across the resets,
+                                pools with no shared space or video reserve, with an        STATUS and counters after the
+                                access on every port in the first cycle after it            first
    map_rewrite                  Two map COMMITs under traffic, one with packets waiting     occupancy per class after the
                                                                                             walk
    pushout                      Video evicting lower classes                                several victims, no-room drop

@@ -12,4 +12,5 @@
 ../tb/utm_tb_settle_test.sv
 ../tb/utm_tb_spec_tests.sv
 ../tb/utm_tb_link_tests.sv
+../tb/utm_tb_capacity_tests.sv
 ../tb/tb_top.sv

@@ -590,7 +590,10 @@ package utm_env_pkg;
     endtask
 
     // Reset of the whole block, ending right after a rising edge. With
-    // first_cycle set, every port is used in the first cycle after it.
+    // first_cycle set, every port is used in the first cycle after it. A reset
+    // of one edge lifts rst_n at the falling edge after it instead, because
+    // the checkers' disable iff reads rst_n as it stands, and a release in the
+    // time step of that edge would have them judge the reset cycle itself.
     task reset(int length = 8, bit first_cycle = 0);
       logic [7:0] pattern = 8'(read_rng.range(1, 255));
       int gaps = ingress.gap_percent;
@@ -609,6 +612,7 @@ package utm_env_pkg;
       mac.restart();
       shadow = new();
       repeat (length - 1) @(posedge ctrl.clk);
+      if (length == 1) @(negedge ctrl.clk);
       ctrl.rst_n <= 1;
       reset_cycle = cycle;
       model.epoch_start = cycle;
