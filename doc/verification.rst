@@ -295,6 +295,8 @@ under their own names.
                                 while they are sent, XOFF delay 900 cycles
    audio_latency_<rate>         Audio into an empty queue behind jumbo packets, port        latency under serialization of
                                 shaper at the port rate, burst 0                            9,216 bytes plus 100 cycles
+   audio_latency_10g_unshaped   The same at 10 Gb/s with the port shaper off and the MAC    latency under serialization of
+                                taking 10 Gb/s, the port settings of utilization_10g        9,216 bytes plus 100 cycles
    video_storm                  300 64-byte video packets back to back, each evicting one   four cycles per arrival, the
                                 64-byte packet, then storms of 150 and 75 arrivals that     other two storms reported
                                 evict two and four packets each
@@ -478,7 +480,8 @@ runs build the same testbench at the formal size.
    1        pop_at_pushout
    2        pushout_tail_arriving, one_packet_queues
    3        map_rewrite, xoff_map_commit (links and pops run during the walks)
-   4        audio_latency_100m, audio_latency_2g5, audio_latency_10g
+   4        audio_latency_100m, audio_latency_2g5, audio_latency_10g,
+            audio_latency_10g_unshaped
    5        video_storm_share
    6        pool_overclaim (all three cases), registers, overclaim
    7        pushout_release_discard (the discard ends just before the run's arrival)
@@ -524,42 +527,46 @@ larger figure.
 
 .. table:: Measured figures
 
-   =========================  ==================================  ==============================
-   Test                       Figure                              Target
-   =========================  ==================================  ==============================
-   audio_latency_100m         worst 268,059 cycles                331,957 cycles
-   audio_latency_2g5          worst 9,429 cycles                  13,371 cycles
-   audio_latency_10g          worst 2,877 cycles                  3,417 cycles
-   audio_behind_control_100m  worst 331,879 cycles                331,957 cycles
-   audio_behind_jumbo_100m    worst 331,879 cycles                331,957 cycles
-   audio_no_drop_100m         no drop, peak 639 of 832 cells      no drop
-   audio_no_drop_2g5          no drop, peak 635 of 832 cells      no drop
-   audio_no_drop_10g          no drop, peak 621 of 832 cells      no drop
-   xoff_map_commit            no drop, peak 570 of 832 cells      no drop
-   video_storm                4.00 cycles per arrival, answer     4 cycles
-                              3 cycles after the request
-   video_storm_share          17 class-1 packets in 1,199 cycles  10 packets, the test's minimum
-   pool_overclaim             longest ingress stall 0 cycles      208 cycles, the test's limit
-   utilization_10g            1.000                               0.99
-   dwrr_shares                largest class error 0.3 %           2 %
-   storm_egress               4.00 cycles per arrival in each of  reported, no target
-                              the three storms
-   link_error_burst           link 69 cycles after the last beat  99 cycles (24 + 5 x 15)
-   link_error_train           every link within its limit, 27     24 + 5 e cycles
-                              of 146 reads up to 5 cycles late
-   refused_pop_decision       510 first beats, worst 11 cycles    16 cycles, plus 5 for each of
-                              over the refusal and credit         the two refusable queues and
-                              allowances, 34 from the request     1 for each credit cycle
-                              without a slack open and 22 with
-                              one, 33 pops refused
-   =========================  ==================================  ==============================
+   ==========================  ==================================  ==============================
+   Test                        Figure                              Target
+   ==========================  ==================================  ==============================
+   audio_latency_100m          worst 268,059 cycles                331,957 cycles
+   audio_latency_2g5           worst 9,429 cycles                  13,371 cycles
+   audio_latency_10g           worst 2,877 cycles                  3,417 cycles
+   audio_latency_10g_unshaped  worst 2,761 cycles                  3,417 cycles
+   audio_behind_control_100m   worst 331,879 cycles                331,957 cycles
+   audio_behind_jumbo_100m     worst 331,879 cycles                331,957 cycles
+   audio_no_drop_100m          no drop, peak 639 of 832 cells      no drop
+   audio_no_drop_2g5           no drop, peak 635 of 832 cells      no drop
+   audio_no_drop_10g           no drop, peak 621 of 832 cells      no drop
+   xoff_map_commit             no drop, peak 570 of 832 cells      no drop
+   video_storm                 4.00 cycles per arrival, answer     4 cycles
+                               3 cycles after the request
+   video_storm_share           17 class-1 packets in 1,199 cycles  10 packets, the test's minimum
+   pool_overclaim              longest ingress stall 0 cycles      208 cycles, the test's limit
+   utilization_10g             1.000                               0.99
+   dwrr_shares                 largest class error 0.3 %           2 %
+   storm_egress                4.00 cycles per arrival in each of  reported, no target
+                               the three storms
+   link_error_burst            link 69 cycles after the last beat  99 cycles (24 + 5 x 15)
+   link_error_train            every link within its limit, 27     24 + 5 e cycles
+                               of 146 reads up to 5 cycles late
+   refused_pop_decision        510 first beats, worst 11 cycles    16 cycles, plus 5 for each of
+                               over the refusal and credit         the two refusable queues and
+                               allowances, 34 from the request     1 for each credit cycle
+                               without a slack open and 22 with
+                               one, 33 pops refused
+   ==========================  ==================================  ==============================
 
 In that run ``storm_egress`` had 144 to 194 victims in each storm, 29 or 36
 refused pops and two or six pops that met the eviction of their packet, and
 the model had at most 35 branches open under the simulator and 60 under
 Verilator, against its limit of 64. The rows of the two link tests and of
 ``refused_pop_decision`` come from a later ``make test`` of those tests, on
-both simulators, with the larger figure where they differ. No top-level test is listed as
+both simulators, with the larger figure where they differ. The row of
+``audio_latency_10g_unshaped`` comes from
+``make test TESTS="top_audio_latency_10g_unshaped top_audio_latency_10g"`` on
+both simulators, which gave ``audio_latency_10g`` its figure above again. No top-level test is listed as
 a known failure. An earlier state of the design failed ``video_storm_share``, where
 classes 1 and 2 sent two packets in the storm although their pops fit the pop
 slack, and the test now guards that case.
@@ -610,6 +617,11 @@ Limits
   not predicted, only the rules above and the measured shares.
 * High-water marks, and occupancies read in traffic, are checked against
   windows, not exact values.
+* The ``audio_latency_<rate>`` tests and ``audio_latency_10g_unshaped`` send
+  their audio packets (two, eight or 16) at random points of the jumbo stream,
+  so each figure is the worst of those arrivals and not of every phase of a
+  jumbo. Only the two ``audio_behind`` tests search for the worst phase, and
+  only at 100 Mb/s.
 * The Clock and reset section of the specification lets ``s_axis_tready`` be
   low in the first cycle after a reset. The design raises it in the second
   cycle, so the first beat is taken one cycle later than the port allows. The

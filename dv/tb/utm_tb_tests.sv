@@ -526,9 +526,11 @@ package utm_test_pkg;
     endtask
   endclass
 
-  // Audio latency behind jumbo packets at a port rate
+  // Audio latency behind jumbo packets at a port rate, with the port shaper at
+  // that rate and a burst of zero, or with the port shaper off and only the MAC
+  // taking that rate
   class utm_audio_latency_test;
-    static task run(utm_env env, int rate, int lookahead, int samples);
+    static task run(utm_env env, int rate, int lookahead, int samples, bit shaped = 1);
       utm_config cfg;
       longint serial = (longint'(MaxLenBytes) << 16) / rate;
       longint limit = serial + 100;
@@ -537,9 +539,11 @@ package utm_test_pkg;
       env.watchdog = 200_000 + (samples + 1) * (serial + 2000) * 2;
       env.reset();
       cfg = env.shadow.copy();
-      cfg.port_shaped = 1;
-      cfg.port_rate = rate;
-      cfg.port_burst = 0;
+      cfg.port_shaped = shaped;
+      if (shaped) begin
+        cfg.port_rate = rate;
+        cfg.port_burst = 0;
+      end
       cfg.lookahead = lookahead;
       env.configure(cfg);
       env.mac.set_rate(rate);
@@ -2709,6 +2713,7 @@ package utm_test_pkg;
       "audio_latency_100m",
       "audio_latency_2g5",
       "audio_latency_10g",
+      "audio_latency_10g_unshaped",
       "video_storm",
       "utilization_10g",
       "dwrr_shares",
@@ -2774,6 +2779,7 @@ package utm_test_pkg;
       "audio_latency_100m": utm_audio_latency_test::run(env, Rate100M, 0, 2);
       "audio_latency_2g5": utm_audio_latency_test::run(env, Rate2G5, 2, 8);
       "audio_latency_10g": utm_audio_latency_test::run(env, Rate10G, 4, 16);
+      "audio_latency_10g_unshaped": utm_audio_latency_test::run(env, Rate10G, 4, 16, 0);
       "video_storm": utm_video_storm_test::run(env);
       "utilization_10g": utm_utilization_test::run(env);
       "dwrr_shares": utm_dwrr_shares_test::run(env);
