@@ -28,6 +28,21 @@ module utm_formal_props
 
   `include "utm_formal_views.svh"
 
+  // Deficits of the scheduler, which only the progress tasks hold. A credit
+  // reaches the stored deficit one cycle late.
+`ifdef UTM_FORMAL_PROGRESS
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      sched_queue_deficit[q] = u_sched.u_queues.stored[q] + (u_sched.u_queues.owing[q] ?
+          $signed({2'b00, u_sched.u_queues.owed_quantum[q]}) : '0);
+    end
+  end
+  assign sched_class_deficit = u_sched.class_deficit;
+`else
+  assign sched_queue_deficit = '{default: '0};
+  assign sched_class_deficit = '{default: '0};
+`endif
+
 `ifdef UTM_FORMAL_CELLS
   // Cells: free or in exactly one packet
   cells_offer_free :

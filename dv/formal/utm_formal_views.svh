@@ -152,6 +152,11 @@
   queue_wait_t queue_waited[NumQueues];
   queue_wait_t queue_bound[NumQueues];
   logic [NumQueues-1:0] queue_bounded;
+  logic class_bounded;
+
+  // The scheduler's deficits, driven by each module that includes this file
+  logic signed [QuantumWidth+1:0] sched_queue_deficit[NumQueues];
+  logic signed [QuantumWidth+1:0] sched_class_deficit[NumClasses];
 
   utm_ghost_progress #(
       .WaitWidth (ClassWaitWidth),
@@ -166,13 +171,16 @@
       .cfg                (cfg),
       .pause_rx           (pause_rx),
       .m_axis_tready      (m_axis_tready),
+      .queue_deficit      (sched_queue_deficit),
+      .class_deficit      (sched_class_deficit),
       .waited             (waited),
       .wait_cycles        (wait_cycles),
       .class_refused      (class_refused),
       .waited_past_refusal(waited_past_refusal),
       .queue_waited       (queue_waited),
       .queue_bound        (queue_bound),
-      .queue_bounded      (queue_bounded)
+      .queue_bounded      (queue_bounded),
+      .class_bounded      (class_bounded)
   );
 
   // Audio is the top class. Shaped to at most a quarter byte per cycle with a
@@ -202,11 +210,12 @@
       (cfg.class_sched[Audio].rate <= RateWidth'(AudioRateMax)) &&
       (cfg.class_sched[Audio].burst <= BurstWidth'(AudioBurstMax));
 
-  // Saturated terms lift the bound
-  assign low_class_bound = ((class_refused[0] == '1) || (wait_cycles[0] == '1)) ? '1 :
+  // Saturated terms lift the bound, and so do settings outside its premise
+  assign low_class_bound = (!class_bounded || (class_refused[0] == '1) ||
+                            (wait_cycles[0] == '1)) ? '1 :
       QueueWaitWidth'(LowClassWait) + QueueWaitWidth'(wait_cycles[0] >> AudioRefillShift) +
       class_refused[0];
-  assign audio_bound = (class_refused[Audio] == '1) ? '1 :
+  assign audio_bound = (!class_bounded || (class_refused[Audio] == '1)) ? '1 :
       QueueWaitWidth'(AudioWait) + class_refused[Audio];
   assign low_class_late = audio_shaped && (QueueWaitWidth'(waited[0]) > low_class_bound);
   assign audio_late = audio_shaped && (QueueWaitWidth'(waited[Audio]) > audio_bound);

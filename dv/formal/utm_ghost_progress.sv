@@ -7,22 +7,25 @@ module utm_ghost_progress
     parameter int unsigned RefusalWidth = 5,
     parameter int unsigned CycleWidth   = 10
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-           utm_pop_if                     pop,
-           utm_pkt_if                     pkt,
-           utm_qstate_if                  qstate,
-           utm_class_if                   cls,
-           utm_cfg_if                     cfg,
-    input  logic         [PauseWidth-1:0] pause_rx,
-    input  logic                          m_axis_tready,
-    output logic         [ WaitWidth-1:0] waited             [NumClasses],
-    output logic         [CycleWidth-1:0] wait_cycles        [NumClasses],
-    output queue_wait_t                   class_refused      [NumClasses],
-    output logic         [NumClasses-1:0] waited_past_refusal,
-    output queue_wait_t                   queue_waited       [ NumQueues],
-    output queue_wait_t                   queue_bound        [ NumQueues],
-    output logic         [ NumQueues-1:0] queue_bounded
+    input  logic                            clk,
+    input  logic                            rst_n,
+           utm_pop_if                       pop,
+           utm_pkt_if                       pkt,
+           utm_qstate_if                    qstate,
+           utm_class_if                     cls,
+           utm_cfg_if                       cfg,
+    input  logic         [  PauseWidth-1:0] pause_rx,
+    input  logic                            m_axis_tready,
+    input  logic signed  [QuantumWidth+1:0] queue_deficit      [ NumQueues],
+    input  logic signed  [QuantumWidth+1:0] class_deficit      [NumClasses],
+    output logic         [   WaitWidth-1:0] waited             [NumClasses],
+    output logic         [  CycleWidth-1:0] wait_cycles        [NumClasses],
+    output queue_wait_t                     class_refused      [NumClasses],
+    output logic         [  NumClasses-1:0] waited_past_refusal,
+    output queue_wait_t                     queue_waited       [ NumQueues],
+    output queue_wait_t                     queue_bound        [ NumQueues],
+    output logic         [   NumQueues-1:0] queue_bounded,
+    output logic                            class_bounded
 );
 
   logic [NumClasses-1:0] backlog;
@@ -86,6 +89,61 @@ module utm_ghost_progress
     end
   end
 
+  // Premise of the bounds. A change of the map or of a quantum restarts every
+  // wait, and the waits count again only from the first decision at which
+  // every deficit is within its quantum, because a deficit kept across the
+  // change may exceed its new quantum and its member keeps the turn while it
+  // stays positive. Any other class setting restarts the class waits, whose
+  // bounds hold for one shaping. Nothing is checked in the cycle of a change,
+  // whose waits were counted under the old settings, and the first cycle after
+  // a reset, which compares with values from before it, is no change.
+  class_t last_class[NumQueues];
+  logic [QuantumWidth-1:0] last_quantum[NumQueues];
+  class_sched_cfg_t last_sched[NumClasses];
+  logic running;
+  logic changed;
+  logic reshaped;
+  logic deficits_fit;
+  logic settled;
+  logic bounded;
+
+  always_ff @(posedge clk) begin
+    running      <= rst_n;
+    last_class   <= cls.queue_class;
+    last_quantum <= cfg.queue_quantum;
+    last_sched   <= cfg.class_sched;
+  end
+
+  always_comb begin
+    changed = 1'b0;
+    reshaped = 1'b0;
+    deficits_fit = 1'b1;
+    for (int q = 0; q < NumQueues; q++) begin
+      changed |= (last_class[q] != cls.queue_class[q]) || (last_quantum[q] != cfg.queue_quantum[q]);
+      deficits_fit &= queue_deficit[q] <= $signed({2'b00, cfg.queue_quantum[q]});
+    end
+    for (int k = 0; k < NumClasses; k++) begin
+      changed |= last_sched[k].quantum != cfg.class_sched[k].quantum;
+      reshaped |= last_sched[k] != cfg.class_sched[k];
+      deficits_fit &= class_deficit[k] <= $signed({2'b00, cfg.class_sched[k].quantum});
+    end
+    changed &= running;
+    reshaped &= running;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled <= 1'b1;
+    end else if (changed) begin
+      settled <= 1'b0;
+    end else if (pkt.valid && deficits_fit) begin
+      settled <= 1'b1;
+    end
+  end
+
+  assign bounded = settled && !changed;
+  assign class_bounded = bounded && !reshaped;
+
   // Pop outcomes, with the queue and class of the pop as granted
   queue_t granted_queue;
   class_t granted_class;
@@ -126,7 +184,8 @@ module utm_ghost_progress
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < NumClasses; k++) begin
-      if (!rst_n || !eligible[k] || (pkt.valid && (pkt.desc.klass == class_t'(k)))) begin
+      if (!rst_n || !class_bounded || !eligible[k] ||
+          (pkt.valid && (pkt.desc.klass == class_t'(k)))) begin
         waited[k] <= '0;
         wait_cycles[k] <= '0;
         class_refused[k] <= '0;
@@ -153,32 +212,17 @@ module utm_ghost_progress
 
   // Queue bound: N(q) of the specification less one, that is (ceil(L / Q_q) + 1)
   // times S(q), the sum of ceil(Q_j / 64) over the other queues j of the class,
-  // plus S(q) for every refused pop of q in the wait. It applies while the map
-  // and the quanta hold still and no quantum of the class is zero.
+  // plus S(q) for every refused pop of q in the wait. It applies while the
+  // premise above holds and no quantum of the class is zero.
   localparam int unsigned RoundWidth = LenWidth + 1;
   localparam int unsigned ShareWidth = $clog2((NumQueues - 1) * 1024 + 1);
 
   typedef logic [LenWidth:0] span_t;
 
-  class_t last_class[NumQueues];
-  logic [QuantumWidth-1:0] last_quantum[NumQueues];
-  logic steady;
   span_t quantum_upto_max[NumQueues];
   logic [RoundWidth-1:0] rounds[NumQueues];
   logic [ShareWidth-1:0] others[NumQueues];
   logic [RefusalWidth-1:0] refusals[NumQueues];
-
-  always_ff @(posedge clk) begin
-    last_class   <= cls.queue_class;
-    last_quantum <= cfg.queue_quantum;
-  end
-
-  always_comb begin
-    steady = 1'b1;
-    for (int q = 0; q < NumQueues; q++) begin
-      steady &= (last_class[q] == cls.queue_class[q]) && (last_quantum[q] == cfg.queue_quantum[q]);
-    end
-  end
 
   // Rounds and shares from the map and the quanta alone. S(q) is the share
   // of its class less its own, and a class with a zero quantum bounds none of
@@ -201,7 +245,7 @@ module utm_ghost_progress
           RoundWidth'((span_t'(MaxLenBytes) + quantum_upto_max[q] - 1'b1) / quantum_upto_max[q]) + 1'b1;
       others[q] = ShareWidth'(class_share[cls.queue_class[q]] -
                               (ShareWidth + 1)'((cfg.queue_quantum[q] + 63) >> 6));
-      queue_bounded[q] = !class_has_zero[cls.queue_class[q]];
+      queue_bounded[q] = bounded && !class_has_zero[cls.queue_class[q]];
     end
   end
 
@@ -219,7 +263,7 @@ module utm_ghost_progress
   // bound grows by one round of the other queues.
   always_ff @(posedge clk) begin
     for (int q = 0; q < NumQueues; q++) begin
-      if (!rst_n || !steady || !qstate.nonempty[q] ||
+      if (!rst_n || !bounded || !qstate.nonempty[q] ||
           (pkt.valid && (pkt.desc.queue == queue_t'(q)))) begin
         queue_waited[q] <= '0;
         refusals[q] <= '0;

@@ -28,6 +28,15 @@ module utm_formal_props_sva
 
   `include "utm_formal_views.svh"
 
+  // A credit reaches the stored deficit one cycle late
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      sched_queue_deficit[q] = u_sched.u_queues.stored[q] +
+          (u_sched.u_queues.owing[q] ? $signed({2'b00, u_sched.u_queues.owed_quantum[q]}) : '0);
+    end
+  end
+  assign sched_class_deficit = u_sched.class_deficit;
+
   // Cells: free or in exactly one packet
   cells_offer_free :
   assert property (@(posedge clk) disable iff (!rst_n) cells.free_valid |-> !used[cells.free_cell]);
