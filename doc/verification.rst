@@ -415,6 +415,16 @@ under their own names.
                                 and sent meanwhile, and a 9,216-byte video arrival that     admitted on released space
                                 finds F + E short of it with E above zero, reads in         after the first drop, the
                                 traffic                                                     jumbo dropped, no victim
+   map_commit_backlog           Queue 0 with a quantum of 9,216 moved between classes 0     every packet and counter
+                                and 1 by eight map COMMITs at random points of its turn,    against the model, the queue
+                                beside backlogged queues of classes 0 to 2 with quanta of   that queue 0 joins waits 8
+                                64 and 9,216, every other queue in class 4, TREADY at 70 %  decisions or more behind it
+   quanta_lower_backlog         Four rounds with the quanta of classes 0 and 1 and of two   every packet and counter
+                                backlogged queues in each raised to 16,384 bytes, then      against the model, every
+                                lowered while the deficits are large, one queue of each     deficit shown within its
+                                class to 1 to 200 bytes and the other to 2,048 to 4,096,    quantum from the egress order,
+                                one class to 64 to 200 and the other to 201 to 2,000,       then waits of 8 decisions or
+                                TREADY at 50 %                                              more of the lowered queues
    ===========================  ==========================================================  ===============================
 
 Port rates are the real rates in bytes per cycle at 450 MHz (1,820, 45,511 and
@@ -651,6 +661,14 @@ Limits
   waits past its bound without refusals, which shows that the storm refused
   it, and that after the last slack of the storm it waits no more than one
   round of the narrow queue, because a refused pop keeps its positive deficit.
+* The ports do not show the deficits, so ``quanta_lower_backlog`` finds from
+  the egress order when every deficit is within its new quantum. A member that
+  loses the turn while a packet of it is linked has a deficit of zero or less.
+  A member that sends more than 16,384 bytes in one run while the other
+  members of its level stay linked shows that they were all credited from zero
+  or less, because no quantum of the test, and so no deficit, is larger. From
+  either point on a deficit stays within its quantum. The progress checkers
+  read the deficits themselves and apply the bounds from an earlier decision.
 * The link limit is checked by a read of ENQ whose access phase is the cycle
   after the limit, so the link must fall in the cycles before it. Each good
   packet of ``link_error_burst`` and ``link_error_train`` gets its own read at
@@ -1120,6 +1138,26 @@ refused when its head does not fit the pop slack of a pushout run, and the
 scheduler then keeps that queue out of the decisions until a pop is accepted,
 so the other queues may be credited once while it is out. That round is what
 the refusal term pays for.
+
+The bounds hold from the first decision at which every deficit is within its
+quantum, after the quanta or the map last changed. Until then a deficit kept
+across the change may exceed its new quantum, and its member keeps the turn
+while the deficit stays positive. So the ghost clears every wait when the map
+or a class or queue quantum changes, and counts again only from the first
+decision at which every class and queue deficit is at most its quantum. In the
+cycle of the change the waits still hold counts made under the old map or
+quanta, so no bound is checked in that cycle. The class waits also restart when
+any other class setting changes, because the class bounds hold only for one
+shaping of audio over the whole wait. The first cycle after a reset is not
+taken for a change. A member left idle above a lowered quantum keeps the bounds
+off until it has sent again. The ghost reads the deficits from the scheduler's
+registers. ``utm_sched_sva`` checks every deficit against the Scheduling rules
+in every cycle of every top-level test, and in the induction proofs
+``lemma_deficit_range`` shows every queue deficit within its quantum, so a
+fault that left a deficit above its quantum would fail there rather than turn
+the bounds off. ``map_commit_backlog`` and ``quanta_lower_backlog`` change the
+map and lower the quanta while queues are backlogged and the egress runs, and
+run on until the bounds apply again.
 
 The ghost's refusal count is five bits wide. At the 31st refusal of a wait it
 saturates and the bound is lifted for the rest of that wait. The count is
