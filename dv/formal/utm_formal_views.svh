@@ -201,6 +201,7 @@
   localparam int unsigned AudioRefillShift = $clog2((AudioBurstMax << RateFracBits) / AudioRateMax);
 
   logic audio_shaped;
+  logic low_class_rule;
   queue_wait_t low_class_bound;
   queue_wait_t audio_bound;
   logic low_class_late;
@@ -217,7 +218,10 @@
       class_refused[0];
   assign audio_bound = (!class_bounded || (class_refused[Audio] == '1)) ? '1 :
       QueueWaitWidth'(AudioWait) + class_refused[Audio];
-  assign low_class_late = audio_shaped && (QueueWaitWidth'(waited[0]) > low_class_bound);
+  // The low-class bound counts audio as the only other class, which holds at
+  // the formal size alone. At larger sizes class 0 also waits for classes 1 and up.
+  assign low_class_rule = audio_shaped && (NumClasses == 2);
+  assign low_class_late = low_class_rule && (QueueWaitWidth'(waited[0]) > low_class_bound);
   assign audio_late = audio_shaped && (QueueWaitWidth'(waited[Audio]) > audio_bound);
 
   // Backlogged queues passed more often than their bound

@@ -167,7 +167,7 @@ module utm_formal_props_sva
   assert property (@(posedge clk) disable iff (!rst_n) (queue_late == '0));
   progress_low_class :
   assert property (@(posedge clk) disable iff (!rst_n)
-      audio_shaped |-> (QueueWaitWidth'(waited[0]) <= low_class_bound));
+      low_class_rule |-> (QueueWaitWidth'(waited[0]) <= low_class_bound));
   progress_audio :
   assert property (@(posedge clk) disable iff (!rst_n)
       audio_shaped |-> (QueueWaitWidth'(waited[Audio]) <= audio_bound));
