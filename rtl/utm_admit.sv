@@ -139,6 +139,7 @@ module utm_admit
   logic [NumClasses-1:0] link_select_late;
   logic [NumClasses-1:0] pop_select_late;
   space_t free_space;
+  space_t room;
   space_t reach_next[NumClasses];
 
   // Request taken
@@ -356,6 +357,7 @@ module utm_admit
       .link_select_late  (link_select_late),
       .pop_select_late   (pop_select_late),
       .free_space        (free_space),
+      .room              (room),
       .reach_next        (reach_next)
   );
 
@@ -486,6 +488,7 @@ module utm_admit
 
   // Decision
   logic fits_free;
+  logic fits_room;
   logic fits_reach;
   logic threshold_fit;
   logic decide_lossless_drop;
@@ -497,6 +500,7 @@ module utm_admit
   assign shortfall = need - sum_t'(free_space);
   assign run_slack = sum_t'(reach) + fold_pop + fold_link + fold_late + fold_late_link - need;
   assign fits_free = shortfall <= 0;
+  assign fits_room = sum_t'(arrival_cells) - sum_t'(room) <= 0;
   assign fits_reach = run_slack >= 0;
   assign threshold_fit = limit_t'(over_reserve) - dynamic_limit(free_space, arrival_alpha) <= 0;
 
@@ -510,7 +514,7 @@ module utm_admit
       decide_admit = fits_free && total_fit;
       decide_run   = !fits_free && fits_reach;
     end else begin
-      decide_admit = (need == 0 || (fits_free && threshold_fit)) && total_fit;
+      decide_admit = ((need == 0 && fits_room) || (fits_free && threshold_fit)) && total_fit;
     end
   end
 

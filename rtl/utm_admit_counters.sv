@@ -1,7 +1,7 @@
-// Class counters of admission, with the free space F and F + E(c) of every
-// class. We move O, I and their differences against the pools by the same
-// deltas, so F and F + E(c) are plain sums of registered terms, one cycle
-// behind the counters.
+// Class counters of admission, with the free space F, the room G beside the
+// lossless promise and F + E(c) of every class. We move O, I and their
+// differences against the pools by the same deltas, so these are plain sums of
+// registered terms, one cycle behind the counters.
 module utm_admit_counters
   import utm_pkg::*;
 (
@@ -51,8 +51,9 @@ module utm_admit_counters
     output logic [NumClasses-1:0] link_select_late,
     output logic [NumClasses-1:0] pop_select_late,
 
-    // F, and F + E(c) of every class c a cycle ahead
+    // F, G, and F + E(c) of every class c a cycle ahead
     output space_t free_space,
+    output space_t room,
     output space_t reach_next[NumClasses]
 );
 
@@ -463,11 +464,24 @@ module utm_admit_counters
     end
   end
 
+  // G takes O in place of the claim of every class that is not lossless
+  space_t room_next;
+
+  always_comb begin
+    count_t room_claim[NumClasses];
+    for (int k = 0; k < NumClasses; k++) begin
+      room_claim[k] = pool[k].lossless ? claimed[k] : occupancy[k];
+    end
+    room_next = space_left(room_claim);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_space <= '0;
+      room <= '0;
     end else begin
       free_space <= free_space_next;
+      room <= room_next;
     end
   end
 
