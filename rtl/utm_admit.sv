@@ -1,8 +1,8 @@
 // Admission decides every arrival against the per-class pools and drives the
 // pause vector. A request is prepared in the cycle it is taken and decided in
 // the next, and a pushout arrival that does not fit starts a run of evictions.
-// Between arrivals we apply a commit, the pools first and then the map one
-// queue per cycle.
+// Between arrivals we check a commit against the cells in use and then apply
+// it, the pools first and then the map one queue per cycle, or refuse it whole.
 module utm_admit
   import utm_pkg::*;
 (
@@ -24,7 +24,7 @@ module utm_admit
 
   typedef logic signed [LimitWidth-1:0] limit_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     Idle,
     Decide,
     Respond,
@@ -32,7 +32,9 @@ module utm_admit
     Drain,
     Guard,
     Walk,
-    Settle
+    Settle,
+    Check,
+    Verdict
   } state_e;
 
   // Lossy shared limit alpha x max(F, 0), as a shift
@@ -141,6 +143,7 @@ module utm_admit
   space_t free_space;
   space_t room;
   space_t reach_next[NumClasses];
+  logic commit_fits;
 
   // Request taken
   logic accept;
@@ -211,11 +214,12 @@ module utm_admit
   assign stat.lossless_drop = answer && lossless_drop_q;
   assign stat.mismatch = answer && arrival_user_class != arrival_class;
 
-  // New pools apply once nothing admitted is still being written
+  // A commit is checked once nothing admitted is still being written or
+  // waiting to link, and its pools apply with the verdict
   count_t writing;
   logic   rebase;
 
-  assign rebase = (state == Drain) && writing == '0;
+  assign rebase = (state == Verdict) && commit_fits;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -331,9 +335,13 @@ module utm_admit
       .discard_credit    (discard_credit),
       .pool              (pool),
       .shadow_pool       (cfg.shadow_pool),
+      .queue_select      (queue_select),
+      .shadow_map        (cfg.shadow_map),
       .link_select       (link_select),
       .pop_select        (pop_select),
       .accept            (accept),
+      .check_sample      (state == Drain),
+      .check_sum         (state == Check),
       .rebase            (rebase),
       .run_middle        (run_middle),
       .run_done          (po.done),
@@ -358,7 +366,8 @@ module utm_admit
       .pop_select_late   (pop_select_late),
       .free_space        (free_space),
       .room              (room),
-      .reach_next        (reach_next)
+      .reach_next        (reach_next),
+      .commit_fits       (commit_fits)
   );
 
   // The class of a request picks its sum as AND-OR, which keeps the sums apart
@@ -563,7 +572,9 @@ module utm_admit
       Decide: state_next = decide_run ? Run : Respond;
       Respond: state_next = Idle;
       Run: state_next = po.done ? Idle : Run;
-      Drain: state_next = rebase ? Guard : Drain;
+      Drain: state_next = (writing == '0) ? Check : Drain;
+      Check: state_next = Verdict;
+      Verdict: state_next = commit_fits ? Guard : Idle;
       Guard: state_next = Walk;
       Walk: state_next = (walk_queue == queue_t'(NumQueues - 1)) ? Settle : Walk;
       Settle: state_next = Idle;
@@ -604,8 +615,8 @@ module utm_admit
       end
     end else begin
       state <= state_next;
-      ready <= state_next == Idle && !(cfg.ing_pending && state != Settle);
-      applied_recently <= state == Settle;
+      ready <= state_next == Idle && !(cfg.ing_pending && state != Settle && state != Verdict);
+      applied_recently <= state == Settle || cfg.ing_refused;
 
       if (accept) begin
         arrival_queue <= adm.req_queue;
@@ -657,6 +668,8 @@ module utm_admit
     end
   end
 
+  assign cfg.ing_taken   = rebase;
+  assign cfg.ing_refused = (state == Verdict) && !commit_fits;
   assign cfg.ing_applied = state == Settle;
 
   // Holds and pop slack, from the cycle a pushout request is taken

@@ -1,7 +1,8 @@
 // Class counters of admission, with the free space F, the room G beside the
 // lossless promise and F + E(c) of every class. We move O, I and their
 // differences against the pools by the same deltas, so these are plain sums of
-// registered terms, one cycle behind the counters.
+// registered terms, one cycle behind the counters. The check of a COMMIT's
+// lossless promise against the cells in use is here too.
 module utm_admit_counters
   import utm_pkg::*;
 (
@@ -16,12 +17,18 @@ module utm_admit_counters
     input class_pool_cfg_t pool       [NumClasses],
     input class_pool_cfg_t shadow_pool[NumClasses],
 
+    // Map in use, one-hot, and the shadow map
+    input logic   [NumClasses-1:0] queue_select[NumQueues],
+    input class_t                  shadow_map  [NumQueues],
+
     // Class of the link and of the pop strobed now
     input logic [NumClasses-1:0] link_select,
     input logic [NumClasses-1:0] pop_select,
 
     // Admission control
     input logic                        accept,
+    input logic                        check_sample,
+    input logic                        check_sum,
     input logic                        rebase,
     input logic                        run_middle,
     input logic                        run_done,
@@ -54,7 +61,10 @@ module utm_admit_counters
     // F, G, and F + E(c) of every class c a cycle ahead
     output space_t free_space,
     output space_t room,
-    output space_t reach_next[NumClasses]
+    output space_t reach_next[NumClasses],
+
+    // Verdict of the COMMIT check
+    output logic commit_fits
 );
 
   // NumCells less the sum of the claims, as carry-save stages of three terms into
@@ -482,6 +492,93 @@ module utm_admit_counters
     end else begin
       free_space <= free_space_next;
       room <= room_next;
+    end
+  end
+
+  // COMMIT check: T plus what every lossless class of the shadow still lacks
+  // of R + H must fit in the buffer. A class that the shadow map takes a queue
+  // with linked cells from counts only I, since the walk may move all of its
+  // linked cells away. Every link is in the counters when admission samples
+  // them, and a release or pop after that only lowers what the walk can add.
+  localparam int unsigned PromiseWidth = CountWidth + 1;
+  localparam int unsigned CheckWidth = PromiseWidth + ClassWidth + 2;
+
+  typedef logic [PromiseWidth-1:0] promise_t;
+  typedef logic signed [CheckWidth-1:0] check_t;
+
+  // NumCells - T - the sum of what is lacking, carry-save as in space_left
+  function automatic check_t check_margin(count_t used, promise_t lacking[NumClasses]);
+    check_t level[NumClasses+2];
+    check_t next[NumClasses+2];
+    int count;
+    int made;
+    level[0] = check_t'(NumCells + NumClasses + 1);
+    level[1] = ~check_t'(used);
+    for (int k = 0; k < NumClasses; k++) begin
+      level[k+2] = ~check_t'(lacking[k]);
+    end
+    count = NumClasses + 2;
+    for (int stage = 0; stage < NumClasses; stage++) begin
+      if (count > 2) begin
+        made = 0;
+        for (int i = 0; i < NumClasses + 2; i += 3) begin
+          if (i + 2 < count) begin
+            next[made] = level[i] ^ level[i+1] ^ level[i+2];
+            next[made+1] = ((level[i] & level[i+1]) | (level[i] & level[i+2]) |
+                            (level[i+1] & level[i+2])) << 1;
+            made += 2;
+          end else begin
+            for (int j = i; j < count; j++) begin
+              next[made] = level[j];
+              made += 1;
+            end
+          end
+        end
+        level = next;
+        count = made;
+      end
+    end
+    return level[0] + level[1];
+  endfunction
+
+  logic [NumClasses-1:0] moving;
+  promise_t lacking_next[NumClasses];
+  promise_t lacking[NumClasses];
+  count_t total_sampled;
+
+  always_comb begin
+    moving = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      for (int k = 0; k < NumClasses; k++) begin
+        moving[k] = moving[k] | (queue_select[q][k] && shadow_map[q] != class_t'(k) &&
+                                 qstate.cell_count[q] != '0);
+      end
+    end
+    for (int k = 0; k < NumClasses; k++) begin
+      sum_t base;
+      sum_t lack;
+      base = moving[k] ? sum_t'(in_flight[k]) : sum_t'(occupancy[k]);
+      lack = sum_t'(shadow_pool[k].reserve) + sum_t'(shadow_pool[k].headroom) - base;
+      lacking_next[k] = (shadow_pool[k].lossless && lack > 0) ? promise_t'(lack) : '0;
+    end
+  end
+
+  // Sample in the last cycle of the drain, sum in the next
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      total_sampled <= '0;
+      commit_fits   <= 1'b0;
+      for (int k = 0; k < NumClasses; k++) begin
+        lacking[k] <= '0;
+      end
+    end else begin
+      if (check_sample) begin
+        total_sampled <= total;
+        lacking <= lacking_next;
+      end
+      if (check_sum) begin
+        commit_fits <= check_margin(total_sampled, lacking) >= 0;
+      end
     end
   end
 

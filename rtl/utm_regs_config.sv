@@ -1,6 +1,7 @@
 // Shadow and active configuration with the COMMIT handshakes. Admission reads
-// the ingress shadow directly and reports when it has applied it, while we hold
-// the active egress copy and load it when the scheduler asks.
+// the ingress shadow directly, checks it against the cells in use and reports
+// whether it took it and when it has applied it. We hold the active egress copy
+// and load it when the scheduler asks, once admission has taken the commit.
 module utm_regs_config
   import utm_pkg::*;
 (
@@ -236,13 +237,15 @@ module utm_regs_config
   // overfill the buffer. The check sees a shadow write three cycles after its
   // write edge, and the register block decides the next COMMIT four cycles
   // after that edge at the earliest. Adding a stage here would let a COMMIT
-  // miss the write before it.
+  // miss the write before it. Admission may still refuse a COMMIT that passes
+  // here, and that refusal sets the same error.
   assign need_total = need_low + need_high;
   assign over = need_total > SumWidth'(NumCells);
   assign commit_accept = commit && !over;
-  assign commit_refused = commit && over;
+  assign commit_refused = (commit && over) || cfg.ing_refused;
 
-  // Pending flags
+  // Pending flags. The egress side waits for admission to take the COMMIT, so
+  // a COMMIT that admission refuses applies nothing on either side.
   assign egr_load = cfg.egr_apply && egr_pending;
 
   always_ff @(posedge clk) begin
@@ -250,8 +253,8 @@ module utm_regs_config
       ing_pending <= 1'b0;
       egr_pending <= 1'b0;
     end else begin
-      ing_pending <= commit_accept || (ing_pending && !cfg.ing_applied);
-      egr_pending <= commit_accept || (egr_pending && !cfg.egr_apply);
+      ing_pending <= commit_accept || (ing_pending && !cfg.ing_applied && !cfg.ing_refused);
+      egr_pending <= cfg.ing_taken || (egr_pending && !cfg.egr_apply);
     end
   end
 
