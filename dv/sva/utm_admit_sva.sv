@@ -1,4 +1,5 @@
-// Checker of admission: request handshake, class counters, holds, runs and the walk guard
+// Checker of admission: request handshake, class counters, holds, runs, the
+// COMMIT check and the walk guard
 module utm_admit_sva
   import utm_pkg::*;
 (
@@ -17,6 +18,15 @@ module utm_admit_sva
     input class_t queue_class[NumQueues],
     input count_t cell_count[NumQueues],
     input class_pool_cfg_t pool[NumClasses],
+    input space_t room,
+    input logic ing_pending,
+    input logic ing_taken,
+    input logic ing_refused,
+    input logic ing_applied,
+    input class_pool_cfg_t shadow_pool[NumClasses],
+    input class_t shadow_map[NumQueues],
+    input logic draining,
+    input count_t writing,
     input logic [NumClasses-1:0] link_hold,
     input logic slack_active,
     input class_t slack_class,
@@ -308,6 +318,123 @@ module utm_admit_sva
   a_pause_lossless :
   assert property (@(posedge clk) disable iff (!rst_n) counted |-> (pause_tx & ~pause_allowed) == '0);
 
+  // Room beside the lossless promise, G = NumCells - sum of max(O, R + H) over
+  // lossless classes - sum of O over the others. Admission's copy is a cycle
+  // behind the counters.
+  logic signed [CountWidth+5:0] room_seen;
+  logic signed [CountWidth+5:0] room_seen_q;
+
+  always_comb begin
+    room_seen = (CountWidth + 6)'(NumCells);
+    for (int k = 0; k < NumClasses; k++) begin
+      logic signed [CountWidth+5:0] held;
+      logic signed [CountWidth+5:0] promise;
+      held = (CountWidth + 6)'(occupancy[k]);
+      promise = (CountWidth + 6)'(pool[k].reserve) + (CountWidth + 6)'(pool[k].headroom);
+      room_seen -= (pool[k].lossless && promise > held) ? promise : held;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    room_seen_q <= room_seen;
+  end
+
+  a_room_positive :
+  assert property (@(posedge clk) disable iff (!rst_n) room >= 0 && room_seen >= 0);
+  a_room_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   counted |-> (CountWidth + 6)'(room) == room_seen_q);
+
+  // A lossless arrival within R + H passes the total check and is admitted
+  class_t request_class;
+  logic   request_within;
+
+  always_comb begin
+    request_class = queue_class[req_queue];
+    request_within = (CountWidth + 6)'(occupancy[request_class]) + (CountWidth + 6)'(req_cells) <=
+        (CountWidth + 6)'(pool[request_class].reserve) +
+        (CountWidth + 6)'(pool[request_class].headroom);
+  end
+
+  a_lossless_backstop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   accept && pool[request_class].lossless && request_within |->
+                   (CountWidth + 6)'(total) + (CountWidth + 6)'(req_cells) <=
+                   (CountWidth + 6)'(NumCells));
+  a_lossless_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   accept && pool[request_class].lossless && request_within |->
+                   ##2 resp_valid && resp_admit);
+
+  // COMMIT check, recomputed from the counters, the map and the shadow: T plus
+  // what each lossless class of the shadow lacks of R + H beside B must fit,
+  // where B is I for a class that the shadow map takes a queue with linked
+  // cells from, and O otherwise
+  localparam int unsigned CheckCycles = 2;
+
+  logic signed [CountWidth+5:0] commit_need;
+  logic commit_over;
+
+  always_comb begin
+    logic [NumClasses-1:0] moving;
+    moving = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      if (shadow_map[q] != queue_class[q] && cell_count[q] != '0) moving[queue_class[q]] = 1'b1;
+    end
+    commit_need = (CountWidth + 6)'(total);
+    for (int k = 0; k < NumClasses; k++) begin
+      logic signed [CountWidth+5:0] base;
+      logic signed [CountWidth+5:0] promise;
+      base = (CountWidth + 6)'(moving[k] ? in_flight[k] : occupancy[k]);
+      promise = (CountWidth + 6)'(shadow_pool[k].reserve) +
+          (CountWidth + 6)'(shadow_pool[k].headroom);
+      if (shadow_pool[k].lossless && promise > base) commit_need += promise - base;
+    end
+    commit_over = commit_need > (CountWidth + 6)'(NumCells);
+  end
+
+  // An apply opens when admission starts to drain and ends with its refusal or
+  // its settle cycle. No request is taken meanwhile, and the pools are taken
+  // at most once.
+  logic apply_open;
+  logic apply_open_q;
+  logic taken_seen;
+
+  assign apply_open = draining || apply_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apply_open_q <= 1'b0;
+      taken_seen   <= 1'b0;
+    end else begin
+      apply_open_q <= apply_open && !ing_refused && !ing_applied;
+      if (ing_taken) taken_seen <= 1'b1;
+      else if (ing_applied) taken_seen <= 1'b0;
+    end
+  end
+
+  a_verdict_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ing_taken && ing_refused));
+  a_verdict_in_apply :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ing_taken || ing_refused |-> apply_open && ing_pending && !taken_seen);
+  a_applied_after_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_applied |-> taken_seen && !ing_taken);
+  a_no_request_in_apply :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_open |-> !accept);
+  a_verdict_after_links :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_taken || ing_refused |-> $past(
+      draining && writing == '0, CheckCycles
+  ));
+  a_refused_when_over :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_refused |-> $past(
+      commit_over, CheckCycles
+  ));
+  a_taken_when_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_taken |-> !$past(
+      commit_over, CheckCycles
+  ));
+
 endmodule
 
 bind utm_admit utm_admit_sva u_admit_sva (
@@ -326,6 +453,15 @@ bind utm_admit utm_admit_sva u_admit_sva (
     .queue_class    (queue_class),
     .cell_count     (qstate.cell_count),
     .pool           (pool),
+    .room           (room),
+    .ing_pending    (cfg.ing_pending),
+    .ing_taken      (cfg.ing_taken),
+    .ing_refused    (cfg.ing_refused),
+    .ing_applied    (cfg.ing_applied),
+    .shadow_pool    (cfg.shadow_pool),
+    .shadow_map     (cfg.shadow_map),
+    .draining       (state == Drain),
+    .writing        (writing),
     .link_hold      (cls.link_hold),
     .slack_active   (cls.slack_active),
     .slack_class    (cls.slack_class),

@@ -21,6 +21,8 @@ module utm_regs_sva
     input logic [31:0] class_mismatch,
 
     input logic            ing_pending,
+    input logic            ing_taken,
+    input logic            ing_refused,
     input logic            ing_applied,
     input logic            egr_pending,
     input logic            egr_apply,
@@ -74,8 +76,21 @@ module utm_regs_sva
   assert property (disable iff (!rst_n) ##1 class_mismatch - $past(class_mismatch) <= 32'd1);
 
   // Apply handshakes
+  localparam int unsigned CommitRefusedBit = 1;
+
   a_ing_pending_falls :
-  assert property (disable iff (!rst_n) ing_pending ##1 !ing_pending |-> $past(ing_applied));
+  assert property (disable iff (!rst_n) ing_pending ##1 !ing_pending |-> $past(
+      ing_applied || ing_refused
+  ));
+
+  a_ing_strobes_pending :
+  assert property (disable iff (!rst_n) ing_taken || ing_refused || ing_applied |-> ing_pending);
+
+  a_egr_pending_rises :
+  assert property (disable iff (!rst_n) !egr_pending ##1 egr_pending |-> $past(ing_taken));
+
+  a_ing_refusal_flagged :
+  assert property (disable iff (!rst_n) ing_refused |=> error[CommitRefusedBit]);
 
   a_egr_pending_falls :
   assert property (disable iff (!rst_n) egr_pending ##1 !egr_pending |-> $past(egr_apply));
@@ -102,6 +117,8 @@ bind utm_regs utm_regs_sva u_regs_sva (
     .length_errors (length_errors),
     .class_mismatch(class_mismatch),
     .ing_pending   (cfg.ing_pending),
+    .ing_taken     (cfg.ing_taken),
+    .ing_refused   (cfg.ing_refused),
     .ing_applied   (cfg.ing_applied),
     .egr_pending   (cfg.egr_pending),
     .egr_apply     (cfg.egr_apply),
