@@ -95,7 +95,7 @@ module utm_fit_admit_top
       end
       if (commit) begin
         ing_pending <= 1'b1;
-      end else if (cfg.ing_applied) begin
+      end else if (cfg.ing_applied || cfg.ing_refused) begin
         ing_pending <= 1'b0;
       end
     end
@@ -348,10 +348,10 @@ module utm_fit_admit_top
 
   // Lemmas on admission's own registers, so that the induction starts only from
   // states that admission can reach
-  localparam logic [2:0] StateIdle = 3'd0;
-  localparam logic [2:0] StateDecide = 3'd1;
-  localparam logic [2:0] StateRespond = 3'd2;
-  localparam logic [2:0] StateRun = 3'd3;
+  localparam logic [3:0] StateIdle = 4'd0;
+  localparam logic [3:0] StateDecide = 4'd1;
+  localparam logic [3:0] StateRespond = 4'd2;
+  localparam logic [3:0] StateRun = 4'd3;
 
   logic [NumQueues-1:0] map_ok;
   logic control_ok;

@@ -184,7 +184,7 @@ module utm_formal_top
       end
       if (commit) begin
         ing_pending <= 1'b1;
-      end else if (cfg.ing_applied) begin
+      end else if (cfg.ing_applied || cfg.ing_refused) begin
         ing_pending <= 1'b0;
       end
     end
