@@ -27,17 +27,17 @@ run: depth 3
 counts: mode prove
 counts: depth 1
 decide_reach: mode bmc
-decide_reach: depth 22
+decide_reach: depth 24
 run_reach: mode bmc
 run_reach: depth 16
 unfit: mode bmc
-unfit: depth 20
+unfit: depth 22
 keeps: mode bmc
-keeps: depth 36
+keeps: depth 38
 start: mode bmc
-start: depth 21
+start: depth 23
 reach: mode bmc
-reach: depth 26
+reach: depth 28
 decide_reach: expect fail
 run_reach: expect fail
 reach: expect fail

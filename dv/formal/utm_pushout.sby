@@ -6,9 +6,9 @@ reach
 
 [options]
 mode bmc
-classes: depth 40
-apart: depth 24
-reach: depth 22
+classes: depth 42
+apart: depth 26
+reach: depth 24
 reach: expect fail
 timeout 1800
 
