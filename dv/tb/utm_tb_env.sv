@@ -795,6 +795,8 @@ package utm_env_pkg;
     // Shadow writes of every changed field, then COMMIT until PENDING clears
     task configure(utm_config next, bit expect_refusal = 0);
       int status;
+      int version;
+      bit sure;
       longint t_write;
       for (int k = 0; k < NumClasses; k++) begin
         if (next.mode_word(k) != shadow.mode_word(k))
@@ -820,18 +822,24 @@ package utm_env_pkg;
       if (next.irq_enable != shadow.irq_enable) write(RegIrqEnable, next.irq_enable);
       shadow = next.copy();
 
-      // The model opens the commit window at the write and closes it when PENDING clears
+      // The model opens the commit window at the write and closes it when
+      // PENDING clears. A COMMIT that admission's buffer check may refuse is
+      // followed by a read of ERROR, which tells the model the verdict when
+      // COMMIT_REFUSED was clear before it.
       write(RegCommit, 1);
       t_write = cycle;
-      model.cov.commit_cg.sample(!next.fits());
       if (next.fits() && next.queue_class != model.ingress_config().queue_class)
         model.cov.map_walk_cg.sample(moves_linked_cells(next), !ingress.idle() || mac.in_packet,
                                      ctrl.pause_tx != 0);
       if (next.fits()) begin
         model.commit_ingress(next, t_write, Never);
-        model.commit_egress(next, t_write, Never);
+        version = model.commit_version;
+        sure = version < 0 || model.version_sure[version];
+        if (version < 0) model.cov.commit_cg.sample(CommitApplied);
+        model.commit_egress(next, t_write, Never, sure ? -1 : version);
       end else begin
         if (!expect_refusal) fail("the test wrote a COMMIT that the block must refuse");
+        model.cov.commit_cg.sample(CommitRefused);
         model.commit_refused();
       end
       for (int i = 0; i < 10000; i++) begin
@@ -839,8 +847,14 @@ package utm_env_pkg;
         if ((status & 1) == 0) break;
       end
       if (status & 1) fail("STATUS.PENDING stays set after COMMIT");
-      if (next.fits()) model.commit_done(cycle);
-      else shadow = next.copy();
+      if (next.fits()) begin
+        model.commit_done(cycle);
+        if (!sure && model.verdict_readable(version)) begin
+          int value;
+          read(RegError, value);
+          model.observe_verdict(version, value[ErrorCommitRefused]);
+        end
+      end else shadow = next.copy();
     endtask
 
     function bit moves_linked_cells(utm_config next);
@@ -894,20 +908,8 @@ package utm_env_pkg;
       read(RegClassMismatch, value);
       void'(model.prune("CLASS_MISMATCH", 0, longint'(unsigned'(value))));
       read(RegError, value);
-      begin
-        utm_state st = model.branches[0];
-        if (((value >> ErrorLosslessDrop) & 1) != st.lossless_drop)
-          fail($sformatf("ERROR.LOSSLESS_DROP reads %0d, model %0d", (value >> ErrorLosslessDrop) & 1,
-                         st.lossless_drop));
-        if (((value >> ErrorCommitRefused) & 1) != st.commit_refused)
-          fail($sformatf("ERROR.COMMIT_REFUSED reads %0d, model %0d", (value >> ErrorCommitRefused) & 1,
-                         st.commit_refused));
-        if (((value >> ErrorLength) & 1) < st.length_error_min ||
-            ((value >> ErrorLength) & 1) > st.length_error_max)
-          fail($sformatf("ERROR.LENGTH_ERROR reads %0d, model %0d", (value >> ErrorLength) & 1,
-                         st.length_error_min));
-        expect_error = value;
-      end
+      model.prune_errors(value);
+      expect_error = value;
       if (ctrl.irq !== ((expect_error & shadow.irq_enable & 7) != 0))
         fail($sformatf("irq is %b with ERROR %h and IRQ_ENABLE %h", ctrl.irq, expect_error,
                        shadow.irq_enable));

@@ -35,12 +35,14 @@ package utm_tb_pkg;
   localparam int ErrorCommitRefused = 1;
   localparam int ErrorLength = 2;
 
-  // Model limits
+  // Model limits. CommitCheck is the fixed number of cycles that admission
+  // spends on the buffer check of a COMMIT before it applies or refuses it.
   localparam int DecideMax = 64;
   localparam int LinkMax = 40;
   localparam int LinkIdle = 24;
-  localparam int LinkHeld = NumQueues + 18;
-  localparam int LinkHeldFurther = NumQueues + 9;
+  localparam int CommitCheck = 3;
+  localparam int LinkHeld = NumQueues + 18 + CommitCheck;
+  localparam int LinkHeldFurther = NumQueues + 9 + CommitCheck;
   localparam int LinkWindow = 16;
   localparam int LinkPerShort = 5;
   localparam int HeldSpacing = 3;
@@ -267,30 +269,27 @@ package utm_tb_pkg;
     int port_burst;
     int irq_enable;
 
+    // Reset values from the shared package, which follow the block size
     function new();
+      port_sched_cfg_t port = reset_port_sched();
       for (int k = 0; k < NumClasses; k++) begin
-        klass[k] = '{strict: 0, shaped: 0, early: 0, lossless: 0, pushout: 0, alpha: 6,
-                     reserve: 32, headroom: 0, xoff: 0, xon: 0, quantum: 2048,
-                     rate: 'h100000, burst: 16384};
+        class_pool_cfg_t pool = reset_pool(k);
+        class_sched_cfg_t sched = reset_class_sched(k);
+        klass[k] = '{strict: sched.strict, shaped: sched.shaped, early: sched.port_early,
+                     lossless: pool.lossless, pushout: pool.pushout, alpha: int'(pool.alpha),
+                     reserve: int'(pool.reserve), headroom: int'(pool.headroom), xoff: int'(pool.xoff),
+                     xon: int'(pool.xon), quantum: int'(sched.quantum), rate: int'(sched.rate),
+                     burst: int'(sched.burst)};
       end
-      klass[7].strict = 1;
-      klass[7].lossless = 1;
-      klass[7].early = 1;
-      klass[7].reserve = 512;
-      klass[7].headroom = 320;
-      klass[7].xoff = 512;
-      klass[7].xon = 448;
-      klass[6].strict = 1;
-      klass[5].pushout = 1;
       for (int q = 0; q < NumQueues; q++) begin
-        queue_class[q] = q >> 3;
-        queue_quantum[q] = 2048;
+        queue_class[q] = int'(reset_queue_class(q));
+        queue_quantum[q] = ResetQuantum;
       end
-      port_shaped = 0;
-      overhead = 20;
-      lookahead = 4;
-      port_rate = 'h100000;
-      port_burst = 0;
+      port_shaped = port.shaped;
+      overhead = int'(port.overhead);
+      lookahead = int'(port.lookahead);
+      port_rate = int'(port.rate);
+      port_burst = int'(port.burst);
       irq_enable = 0;
     endfunction
 
@@ -317,6 +316,25 @@ package utm_tb_pkg;
 
     function bit fits();
       return reserved_total() <= NumCells;
+    endfunction
+
+    function int promise(int k);
+      return klass[k].lossless ? klass[k].reserve + klass[k].headroom : 0;
+    endfunction
+
+    // Whether admission's buffer check must pass for this shadow whatever the
+    // counters, with these settings in use. Every lossless class of the shadow
+    // is lossless now, promises no more, and keeps all its queues. The check
+    // then needs no more than the room beside today's promises, which is never
+    // negative between COMMITs.
+    function bit keeps_promise_of(utm_config active);
+      for (int k = 0; k < NumClasses; k++) begin
+        if (!klass[k].lossless) continue;
+        if (!active.klass[k].lossless || promise(k) > active.promise(k)) return 0;
+        for (int q = 0; q < NumQueues; q++)
+          if (active.queue_class[q] == k && queue_class[q] != k) return 0;
+      end
+      return 1;
     endfunction
 
     function bit same_ingress(utm_config other);
@@ -376,6 +394,12 @@ package utm_tb_pkg;
   localparam int DropNoRoom = 3;
   localparam int DropThreshold = 4;
   localparam int DropTotal = 5;
+  localparam int DropPromise = 6;
+
+  // Ingress outcome of a COMMIT that passed the register-side check
+  localparam int CommitApplied = 0;
+  localparam int CommitRefused = 1;
+  localparam int CommitPromiseRefused = 2;
 
   // Registers that are read while traffic runs
   typedef enum int {
@@ -501,12 +525,15 @@ package utm_tb_pkg;
     int reason;
     int klass;
     int version;
+    int in_use;
+    bit refusals[$];
     int victims[$];
     bit seen_all[$];
 
     function bit same(utm_outcome other);
       return admit == other.admit && reason == other.reason && klass == other.klass &&
-          version == other.version && victims == other.victims;
+          version == other.version && in_use == other.in_use && refusals == other.refusals &&
+          victims == other.victims;
     endfunction
 
     function string describe();
@@ -536,7 +563,12 @@ package utm_tb_pkg;
     longint run_from[$];
     longint run_to[$];
     int merged_runs = -1;
+
+    // Last COMMIT reached, the one whose ingress settings are in use, and
+    // those refused by admission's buffer check
     int version;
+    int in_use;
+    int refused[$];
     longint enqueued[NumQueues];
     longint dropped[NumQueues];
     longint pushed[NumQueues];
@@ -565,6 +597,7 @@ package utm_tb_pkg;
         pushed[q] = 0;
       end
       version = 0;
+      in_use = 0;
     endfunction
 
     function void grow(int count);
@@ -593,6 +626,8 @@ package utm_tb_pkg;
       c.victim_last = victim_last;
       c.run_length = run_length;
       c.version = version;
+      c.in_use = in_use;
+      c.refused = refused;
       c.enqueued = enqueued;
       c.dropped = dropped;
       c.pushed = pushed;
@@ -615,6 +650,11 @@ package utm_tb_pkg;
       return sum;
     endfunction
 
+    function bit was_refused(int v);
+      foreach (refused[i]) if (refused[i] == v) return 1;
+      return 0;
+    endfunction
+
     function void remove_from_queue(int q, int id);
       for (int i = 0; i < queue_list[q].size(); i++) begin
         if (queue_list[q][i] == id) begin
@@ -627,7 +667,8 @@ package utm_tb_pkg;
     // Two branches that differ only in which arrival of a storm took which
     // victim, or in when a run ended, decide every later packet alike
     function bit same_future(utm_state other);
-      if (version != other.version || occupancy != other.occupancy || inflight != other.inflight ||
+      if (version != other.version || in_use != other.in_use || refused != other.refused ||
+          occupancy != other.occupancy || inflight != other.inflight ||
           victim_last != other.victim_last || enqueued != other.enqueued || dropped != other.dropped ||
           pushed != other.pushed || lossless_drop != other.lossless_drop ||
           commit_refused != other.commit_refused || length_error_min != other.length_error_min ||
@@ -652,6 +693,12 @@ package utm_tb_pkg;
       end
       if (sum > peak_total) peak_total = sum;
     endfunction
+  endclass
+
+  // A branch that has passed one or more COMMITs, with their verdicts
+  class utm_entry;
+    utm_state state;
+    bit refusals[$];
   endclass
 
   // Scratch state of one scenario of one decision
@@ -690,7 +737,8 @@ package utm_tb_pkg;
     PushoutNoRoom,
     LossyAdmit,
     LossyDrop,
-    LengthDrop
+    LengthDrop,
+    LossyPromiseDrop
   } admission_e;
 
   typedef enum int {
@@ -719,6 +767,7 @@ package utm_tb_pkg;
         bins lossy_admit = {LossyAdmit};
         bins lossy_drop = {LossyDrop};
         bins length_drop = {LengthDrop};
+        bins lossy_promise_drop = {LossyPromiseDrop};
       }
       free_cp: coverpoint negative_free {bins negative_free = {1};}
     endgroup
@@ -780,10 +829,11 @@ package utm_tb_pkg;
       xoff_cp: coverpoint xoff {bins walk_during_xoff = {1};}
     endgroup
 
-    covergroup commit_cg with function sample(bit refused);
-      refused_cp: coverpoint refused {
-        bins commit_applied = {0};
-        bins commit_refused = {1};
+    covergroup commit_cg with function sample(int outcome);
+      refused_cp: coverpoint outcome {
+        bins commit_applied = {CommitApplied};
+        bins commit_refused = {CommitRefused};
+        bins commit_promise_refused = {CommitPromiseRefused};
       }
     endgroup
 
@@ -835,14 +885,28 @@ package utm_tb_pkg;
     longint epoch_start;
     bit lost;
 
-    // Configuration in use, with the window in which a commit lands
+    // Configuration in use, with the window in which a commit lands. A COMMIT
+    // may be refused by admission's buffer check, which the ports show only in
+    // ERROR, so each version keeps the verdict a read of ERROR gave (-1 unread).
+    // The egress settings of a COMMIT wait for the same verdict, and until it
+    // is known those before it may still be in use.
     utm_config ingress[$];
     longint ingress_from[$];
     longint ingress_until[$];
-    utm_config egress_old;
+    int verdict_seen[$];
+    utm_config egress_prior[$];
     utm_config egress;
     longint egress_from;
     longint egress_until;
+    int egress_version;
+    longint refused_cleared;
+
+    // Entry of the COMMITs that a decision's outcomes carry
+    int stamp_in_use;
+    bit stamp_refusals[$];
+    int commit_version;
+    bit version_sure[$];
+    string verdict_failure;
 
     // Port histories
     longint in_beat_time[4096];
@@ -893,10 +957,13 @@ package utm_tb_pkg;
       ingress.push_back(reset_config);
       ingress_from.push_back(0);
       ingress_until.push_back(0);
+      verdict_seen.push_back(CommitApplied);
+      version_sure.push_back(1);
       egress = reset_config.copy();
-      egress_old = egress;
       egress_from = 0;
       egress_until = 0;
+      egress_version = -1;
+      refused_cleared = -1;
       start_epoch(0);
     endfunction
 
@@ -937,8 +1004,14 @@ package utm_tb_pkg;
       last_run_end = -1;
     endfunction
 
+    // Settings of the last COMMIT not known to be refused
     function utm_config ingress_config();
-      return ingress[ingress.size()-1];
+      for (int v = ingress.size() - 1; v > 0; v--) if (verdict_of(v) != CommitRefused) return ingress[v];
+      return ingress[0];
+    endfunction
+
+    function utm_config config_of(utm_state st);
+      return ingress[st.in_use];
     endfunction
 
     // Packets
@@ -963,30 +1036,48 @@ package utm_tb_pkg;
         ingress.delete();
         ingress_from.delete();
         ingress_until.delete();
+        verdict_seen.delete();
         ingress.push_back(reset_config);
         ingress_from.push_back(t);
         ingress_until.push_back(t);
+        verdict_seen.push_back(CommitApplied);
+        version_sure.delete();
+        version_sure.push_back(1);
         egress = reset_config.copy();
-        egress_old = egress;
+        egress_prior.delete();
         egress_from = t;
         egress_until = t;
+        egress_version = -1;
       end
+      lost = 0;
       start_epoch(t);
     endfunction
 
-    // Configuration commits, from the write of COMMIT to PENDING seen low
+    // Configuration commits, from the write of COMMIT to PENDING seen low. A
+    // COMMIT that leaves the ingress settings as they are in every branch adds
+    // no version, and commit_version is then -1.
     function void commit_ingress(utm_config next, longint t_write, longint t_done);
-      if (next.same_ingress(ingress_config())) return;
+      int latest = ingress.size() - 1;
+      commit_version = -1;
+      if (next.same_ingress(ingress[latest]) &&
+          (version_sure[latest] || verdict_of(latest) == CommitApplied))
+        return;
+      version_sure.push_back(commit_sure(next));
       ingress.push_back(next.copy());
       ingress_from.push_back(t_write);
       ingress_until.push_back(t_done);
+      verdict_seen.push_back(-1);
+      commit_version = ingress.size() - 1;
     endfunction
 
-    function void commit_egress(utm_config next, longint t_write, longint t_done);
-      egress_old = egress;
+    // The egress settings wait for the verdict on COMMIT version, or for
+    // none when version is -1
+    function void commit_egress(utm_config next, longint t_write, longint t_done, int version = -1);
+      egress_prior.push_back(egress);
       egress = next.copy();
       egress_from = t_write;
       egress_until = t_done;
+      egress_version = version;
     endfunction
 
     function void commit_done(longint t);
@@ -994,31 +1085,217 @@ package utm_tb_pkg;
       if (egress_until == Never) egress_until = t;
     endfunction
 
-    // The previous egress settings stop mattering once no choice can predate the commit
+    // The egress settings of a refused COMMIT never come into use, and earlier
+    // settings stop mattering once no choice can predate the COMMIT
     function void retire_egress();
-      if (egress_until != Never && cycle > egress_until + 64) egress_old = egress;
+      if (egress_version >= 0) begin
+        int verdict = (verdict_seen[egress_version] >= 0) ? verdict_seen[egress_version] :
+            verdict_of(egress_version);
+        if (verdict == CommitRefused && egress_prior.size() > 0) egress = egress_prior[$];
+        if (verdict >= 0) egress_version = -1;
+      end
+      if (egress_version < 0 && egress_until != Never && cycle > egress_until + 64) egress_prior.delete();
     endfunction
 
     function void commit_refused();
       foreach (branches[b]) branches[b].commit_refused = 1;
     endfunction
 
-    // Branches still on an old map once no pending decision can come before the walk
+    // Verdict on COMMIT v that every branch took, or -1
+    function int verdict_of(int v);
+      int verdict = -1;
+      foreach (branches[b]) begin
+        int mine;
+        if (branches[b].version < v) return -1;
+        mine = branches[b].was_refused(v) ? CommitRefused : CommitApplied;
+        if (b > 0 && mine != verdict) return -1;
+        verdict = mine;
+      end
+      return verdict;
+    endfunction
+
+    // Whether admission's buffer check must pass whatever the counters, for
+    // every setting that a branch may have in use when it comes
+    function bit commit_sure(utm_config next);
+      foreach (branches[b]) begin
+        if (!next.keeps_promise_of(config_of(branches[b]))) return 0;
+        for (int v = branches[b].version + 1; v < ingress.size(); v++)
+          if (!next.keeps_promise_of(ingress[v])) return 0;
+      end
+      return 1;
+    endfunction
+
+    // ERROR.COMMIT_REFUSED tells the verdict on COMMIT v when no branch holds
+    // the bit from anything else
+    function bit verdict_readable(int v);
+      foreach (branches[b]) begin
+        utm_state st = branches[b];
+        if (st.commit_refused && !(st.version >= v && st.was_refused(v))) return 0;
+      end
+      return 1;
+    endfunction
+
+    // Verdict read from ERROR. Branches that took the other one are dropped,
+    // and those still to reach COMMIT v may take only this one.
+    function void observe_verdict(int v, bit refused);
+      utm_state alive[$];
+      string reason;
+      verdict_seen[v] = refused ? CommitRefused : CommitApplied;
+      foreach (branches[b]) begin
+        utm_state st = branches[b];
+        if (st.version >= v && st.was_refused(v) != refused) begin
+          st.reason = $sformatf("COMMIT %0d was %s, but ERROR.COMMIT_REFUSED reads %0d after it", v,
+                                refused ? "applied" : "refused", refused);
+          reason = st.reason;
+        end else alive.push_back(st);
+      end
+      if (alive.size() == 0) report_divergence(reason);
+      else branches = alive;
+    endfunction
+
+    // Admission's buffer check of COMMIT v on the counters of a branch. Every
+    // admitted packet is linked by then, and a lossless class of the shadow
+    // from which the shadow map moves a queue with a linked packet counts with
+    // its in-flight cells only.
+    function bit buffer_check(utm_state st, int v);
+      utm_config active = config_of(st);
+      utm_config next = ingress[v];
+      int unlinked[NumClasses];
+      int need = st.total();
+      foreach (unlinked[k]) unlinked[k] = 0;
+      for (int q = 0; q < NumQueues; q++)
+        for (int i = 0; i < st.queue_list[q].size(); i++) begin
+          int id = st.queue_list[q][i];
+          if (st.status[id] == StAdmitted && st.stage[id] < StageLinked)
+            unlinked[st.charged[id]] += packets[id].cells();
+        end
+      for (int k = 0; k < NumClasses; k++) begin
+        int base = st.occupancy[k];
+        if (!next.klass[k].lossless) continue;
+        for (int q = 0; q < NumQueues; q++) begin
+          if (active.queue_class[q] != k || next.queue_class[q] == k) continue;
+          for (int i = 0; i < st.queue_list[q].size(); i++)
+            if (st.status[st.queue_list[q][i]] == StAdmitted) base = st.inflight[k] - unlinked[k];
+        end
+        need += max2(0, next.promise(k) - base);
+      end
+      return need <= NumCells;
+    endfunction
+
+    // Verdicts that the check of COMMIT v may give on a branch, as a mask of
+    // 1 << CommitApplied and 1 << CommitRefused. Pops and releases only lower
+    // the need, so the check passes for sure when it passes without those whose
+    // window reaches the COMMIT's, and fails for sure when it fails with all
+    // of them. Events that the branch already holds as definite are not taken
+    // back, so a check that came before them is judged on the lower need.
+    function int possible_verdicts(utm_state st, int v, longint last);
+      utm_state most;
+      utm_state fewest;
+      int mask = 0;
+      if (version_sure[v]) mask = 1 << CommitApplied;
+      else begin
+        if (ingress_until[v] != Never) last = min2(last, ingress_until[v]);
+        most = st.copy();
+        foreach (events[i])
+          if (events[i].stage >= StagePopped && definite(events[i], ingress_from[v]))
+            apply_stage(most, events[i].id, events[i].stage);
+        fewest = most.copy();
+        foreach (events[i])
+          if (events[i].stage >= StagePopped && events[i].t_min <= last)
+            apply_stage(fewest, events[i].id, events[i].stage);
+        if (buffer_check(fewest, v)) mask |= 1 << CommitApplied;
+        if (!buffer_check(most, v)) mask |= 1 << CommitRefused;
+      end
+      if (verdict_seen[v] >= 0) mask &= 1 << verdict_seen[v];
+      return mask;
+    endfunction
+
+    // A branch passes COMMIT v. A refused COMMIT keeps every setting and sets
+    // ERROR.COMMIT_REFUSED, unless a clear of the bit came after the COMMIT ended.
+    function void enter_version(utm_state st, int v, bit refuse, bit record);
+      if (!refuse) switch_version(st, v);
+      else begin
+        st.refused.push_back(v);
+        st.version = v;
+        if (ingress_until[v] == Never || refused_cleared <= ingress_until[v]) st.commit_refused = 1;
+      end
+      if (record) cov.commit_cg.sample(refuse ? CommitPromiseRefused : CommitApplied);
+    endfunction
+
+    // Every way a branch can reach COMMIT v by cycle last: one state for each
+    // verdict that the checks of the COMMITs on the way allow
+    function void entry_paths(utm_state st, int v, longint last, bit record, ref utm_entry entries[$]);
+      utm_entry first = new();
+      first.state = st;
+      entries.delete();
+      entries.push_back(first);
+      for (int u = st.version + 1; u <= v; u++) begin
+        utm_entry reached[$];
+        foreach (entries[i]) begin
+          int mask = possible_verdicts(entries[i].state, u, last);
+          if (mask == 0)
+            entries[i].state.reason = $sformatf(
+                "the model allows no verdict on COMMIT %0d that ERROR.COMMIT_REFUSED shows", u);
+          for (int verdict = CommitApplied; verdict <= CommitRefused; verdict++) begin
+            utm_entry e;
+            if (!mask[verdict]) continue;
+            e = new();
+            e.state = entries[i].state.copy();
+            e.refusals = entries[i].refusals;
+            e.refusals.push_back(verdict == CommitRefused);
+            enter_version(e.state, u, verdict == CommitRefused, record);
+            reached.push_back(e);
+          end
+        end
+        if (reached.size() == 0) verdict_failure = entries[0].state.reason;
+        entries = reached;
+      end
+    endfunction
+
+    // The same steps taken by an outcome that a decision chose
+    function void replay_entry(utm_state st, utm_outcome o);
+      int first = st.version + 1;
+      for (int v = first; v <= o.version; v++) enter_version(st, v, o.refusals[v-first], 1);
+    endfunction
+
+    // Branches still on an old COMMIT once no pending decision can come before its walk
     function void settle_versions();
       int latest = ingress.size() - 1;
       longint next_low = cycle;
+      utm_state kept[$];
+      bit moved = 0;
       if (latest == 0 || ingress_until[latest] == Never) return;
       if (pending.size() > 0) next_low = packets[pending[0]].t_first;
       if (ingress_until[latest] + 2 >= next_low) return;
-      foreach (branches[b]) if (branches[b].version < latest) switch_version(branches[b], latest);
+      foreach (branches[b]) begin
+        utm_entry entries[$];
+        if (branches[b].version >= latest) begin
+          kept.push_back(branches[b]);
+          continue;
+        end
+        moved = 1;
+        entry_paths(branches[b], latest, ingress_until[latest], 1, entries);
+        foreach (entries[i]) kept.push_back(entries[i].state);
+      end
+      if (!moved) return;
+      if (kept.size() == 0) begin
+        report_divergence(verdict_failure);
+        return;
+      end
+      branches = kept;
+      if (branches.size() > 1) merge_branches();
+      if (branches.size() > most_branches) most_branches = branches.size();
     endfunction
 
     function bit egress_settled(longint t0, longint t1);
+      if (egress_version >= 0) return t1 < egress_from;
       return t0 > egress_until || t1 < egress_from;
     endfunction
 
     function int lookahead_bound();
-      return (egress.lookahead > egress_old.lookahead) ? egress.lookahead : egress_old.lookahead;
+      int bound = egress.lookahead;
+      foreach (egress_prior[i]) if (egress_prior[i].lookahead > bound) bound = egress_prior[i].lookahead;
+      return bound;
     endfunction
 
     // Ingress observations
@@ -1216,6 +1493,14 @@ package utm_tb_pkg;
       return f;
     endfunction
 
+    // Room beside the lossless promises
+    function int room(const ref int occupancy[NumClasses], input utm_config cfg);
+      int g = NumCells;
+      for (int k = 0; k < NumClasses; k++)
+        g -= cfg.klass[k].lossless ? max2(occupancy[k], cfg.promise(k)) : occupancy[k];
+      return g;
+    endfunction
+
     function int threshold(int f, int alpha);
       int base = (f > 0) ? f : 0;
       int code = (alpha > AlphaMax) ? AlphaMax : alpha;
@@ -1377,6 +1662,8 @@ package utm_tb_pkg;
       utm_trial open[$];
       o.klass = c;
       o.version = version;
+      o.in_use = stamp_in_use;
+      o.refusals = stamp_refusals;
       t = 0;
       for (int k = 0; k < NumClasses; k++) t += start.occupancy[k];
       r = cfg.klass[c].reserve - start.occupancy[c];
@@ -1414,6 +1701,8 @@ package utm_tb_pkg;
               done.admit = 1;
               done.klass = c;
               done.version = version;
+              done.in_use = stamp_in_use;
+              done.refusals = stamp_refusals;
               done.victims = trial.victims;
               add_outcome(outcomes, done, chosen);
               continue;
@@ -1476,10 +1765,11 @@ package utm_tb_pkg;
           return;
         end
       end else begin
-        o.admit = (s == 0) || (s <= f &&
-                               start.occupancy[c] + n - cfg.klass[c].reserve <=
-                               threshold(f, cfg.klass[c].alpha));
-        o.reason = o.admit ? DropNone : DropThreshold;
+        int g = room(start.occupancy, cfg);
+        o.admit = (s == 0 && n <= g) || (s <= f &&
+                                         start.occupancy[c] + n - cfg.klass[c].reserve <=
+                                         threshold(f, cfg.klass[c].alpha));
+        o.reason = o.admit ? DropNone : (s == 0) ? DropPromise : DropThreshold;
       end
       if (o.admit && t + n > NumCells) begin
         o.admit = 0;
@@ -1582,8 +1872,7 @@ package utm_tb_pkg;
     function void apply_outcome(utm_state st, utm_packet p, utm_outcome o);
       int q = p.queue;
       int n = p.cells();
-      utm_config cfg = ingress[o.version];
-      if (o.version > st.version) switch_version(st, o.version);
+      if (o.version > st.version) replay_entry(st, o);
       if (p.tuser_class != o.klass) begin
         st.mismatch_max++;
         st.mismatch_min++;
@@ -1657,11 +1946,12 @@ package utm_tb_pkg;
       end
       st.note_peak();
       st.version = version;
+      st.in_use = version;
     endfunction
 
     function void sample_decision(utm_state st, utm_packet p, utm_outcome o,
                                   const ref timed_event_t prior[$], const ref timed_event_t in_run[$]);
-      utm_config cfg = ingress[o.version];
+      utm_config cfg = ingress[o.in_use];
       int k = o.klass;
       bit release_open = 0;
       bit pop_open = 0;
@@ -1670,7 +1960,7 @@ package utm_tb_pkg;
       else if (cfg.klass[k].pushout) begin
         if (o.admit) result = (o.victims.size() > 0) ? PushoutEvict : PushoutAdmit;
         else if (o.reason == DropNoRoom) result = PushoutNoRoom;
-      end else result = o.admit ? LossyAdmit : LossyDrop;
+      end else result = o.admit ? LossyAdmit : (o.reason == DropPromise) ? LossyPromiseDrop : LossyDrop;
       if (result >= 0) cov.admission_cg.sample(result, free_space(st.occupancy, cfg) < 0);
       if (o.victims.size() == 0) return;
 
@@ -1739,18 +2029,24 @@ package utm_tb_pkg;
         utm_state st = branches[b];
         utm_outcome outcomes[$];
         int invalid = 0;
+        verdict_failure = "";
         foreach (versions[i]) begin
+          utm_entry entries[$];
           if (versions[i] < st.version) continue;
 
-          // A decision under a newer map sees the cells that its walk moved
-          if (versions[i] > st.version) begin
-            utm_state moved = st.copy();
-            switch_version(moved, versions[i]);
-            evaluate(moved, p, prior, in_run, ingress[versions[i]], versions[i], outcomes, invalid);
-          end else evaluate(st, p, prior, in_run, ingress[versions[i]], versions[i], outcomes, invalid);
+          // A decision after a newer COMMIT sees the cells that its walk moved,
+          // or the old settings where the COMMIT was refused
+          entry_paths(st, versions[i], high, 0, entries);
+          foreach (entries[j]) begin
+            stamp_in_use = entries[j].state.in_use;
+            stamp_refusals = entries[j].refusals;
+            evaluate(entries[j].state, p, prior, in_run, config_of(entries[j].state), versions[i], outcomes,
+                     invalid);
+          end
         end
         if (outcomes.size() == 0) begin
-          st.reason = $sformatf("no outcome of the decision on %s fits what has left", p.describe());
+          st.reason = (verdict_failure != "") ? verdict_failure :
+              $sformatf("no outcome of the decision on %s fits what has left", p.describe());
           if (branches.size() == 1) report_divergence(st.reason);
           continue;
         end
@@ -1799,8 +2095,8 @@ package utm_tb_pkg;
           utm_trial view = new();
           view.occupancy = st.occupancy;
           view.inflight = st.inflight;
-          p.free_seen = free_space(st.occupancy, ingress[outcomes[0].version]);
-          p.evictable_seen = evictable(view, outcomes[0].klass, ingress[outcomes[0].version]);
+          p.free_seen = free_space(st.occupancy, ingress[outcomes[0].in_use]);
+          p.evictable_seen = evictable(view, outcomes[0].klass, ingress[outcomes[0].in_use]);
           p.outcomes = outcomes.size();
           p.admitted = outcomes[0].admit;
           p.victim_count = outcomes[0].victims.size();
@@ -1938,7 +2234,8 @@ package utm_tb_pkg;
           for (int v = st.version + 1; v < ingress.size(); v++)
             if (ingress[v].queue_class[q] == p.out_class) moved = 1;
           for (int v = 0; v < st.version; v++)
-            if (ingress[v].queue_class[q] == p.out_class && p.choose_low <= ingress_until[st.version])
+            if (!st.was_refused(v) && ingress[v].queue_class[q] == p.out_class &&
+                p.choose_low <= ingress_until[st.version])
               moved = 1;
           if (!moved) begin
             st.reason = $sformatf("%s left with class %0d where the model charged class %0d",
@@ -2147,6 +2444,30 @@ package utm_tb_pkg;
       return 1;
     endfunction
 
+    // Branches whose sticky error bits disagree with a read of ERROR
+    function void prune_errors(int value);
+      utm_state alive[$];
+      string reason;
+      foreach (branches[b]) begin
+        utm_state st = branches[b];
+        string why = "";
+        if (((value >> ErrorLosslessDrop) & 1) != st.lossless_drop)
+          why = $sformatf("ERROR.LOSSLESS_DROP reads %0d, model %0d", (value >> ErrorLosslessDrop) & 1,
+                          st.lossless_drop);
+        else if (((value >> ErrorCommitRefused) & 1) != st.commit_refused)
+          why = $sformatf("ERROR.COMMIT_REFUSED reads %0d, model %0d", (value >> ErrorCommitRefused) & 1,
+                          st.commit_refused);
+        else if (((value >> ErrorLength) & 1) < st.length_error_min ||
+                 ((value >> ErrorLength) & 1) > st.length_error_max)
+          why = $sformatf("ERROR.LENGTH_ERROR reads %0d, model %0d", (value >> ErrorLength) & 1,
+                          st.length_error_min);
+        if (why == "") alive.push_back(st);
+        else reason = why;
+      end
+      if (alive.size() == 0) fail(reason);
+      else branches = alive;
+    endfunction
+
     // One read of a counter answers every open outcome that it can tell apart
     function void ask(probe_t request);
       foreach (probe_requests[i]) begin
@@ -2270,7 +2591,7 @@ package utm_tb_pkg;
       for (int v = st.version + 1; v < ingress.size(); v++) begin
         if (ingress_from[v] > t_end) break;
         if (view == st) view = st.copy();
-        switch_version(view, v);
+        enter_version(view, v, possible_verdicts(view, v, t_end) == (1 << CommitRefused), 0);
       end
       return view;
     endfunction
@@ -2460,6 +2781,7 @@ package utm_tb_pkg;
 
     // Write-one-to-clear of ERROR bits
     function void clear_errors(int mask);
+      if (mask & (1 << ErrorCommitRefused)) refused_cleared = cycle;
       foreach (branches[b]) begin
         if (mask & (1 << ErrorLosslessDrop)) branches[b].lossless_drop = 0;
         if (mask & (1 << ErrorCommitRefused)) branches[b].commit_refused = 0;
