@@ -1278,9 +1278,10 @@ package utm_test_pkg;
       note($sformatf("class 0 holds %0d cells, video %0d", env.model.branches[0].occupancy[0],
                      env.model.branches[0].occupancy[5]));
 
-      // Audio reserve raised by 300 over cells in use
+      // Class 6 reserve raised by 300 over cells in use. A raise of the audio
+      // reserve would promise audio cells that others hold, and is refused.
       cfg = env.shadow.copy();
-      cfg.klass[7].reserve += 300;
+      cfg.klass[6].reserve += 300;
       env.configure(cfg);
       env.cycles(10);
       if (free_now(env) != -300) fail($sformatf("F is %0d after the commit, not -300", free_now(env)));
