@@ -40,7 +40,7 @@ package utm_tb_pkg;
   localparam int DecideMax = 64;
   localparam int LinkMax = 40;
   localparam int LinkIdle = 24;
-  localparam int CommitCheck = 3;
+  localparam int CommitCheck = 2;
   localparam int LinkHeld = NumQueues + 18 + CommitCheck;
   localparam int LinkHeldFurther = NumQueues + 9 + CommitCheck;
   localparam int LinkWindow = 16;
@@ -1179,7 +1179,7 @@ package utm_tb_pkg;
         end
         need += max2(0, next.promise(k) - base);
       end
-      return need <= NumCells;
+      return need <= int'(NumCells);
     endfunction
 
     // Verdicts that the check of COMMIT v may give on a branch, as a mask of
@@ -2291,9 +2291,9 @@ package utm_tb_pkg;
           if (ingress_config().queue_class[q] != h) continue;
           for (int i = 0; i < st.queue_list[q].size(); i++) begin
             utm_packet x = packets[st.queue_list[q][i]];
-            if (x.checked || !x.finished || x.t_last + LinkMax + x.link_extra >= w0) continue;
+            if (x.checked || !x.finished || !x.decided || link_deadline(x) >= w0) continue;
             fail($sformatf("%s of class %0d was chosen while strict class %0d held %s from cycle %0d",
-                           p.describe(), c, h, x.describe(), x.t_last + LinkMax + x.link_extra));
+                           p.describe(), c, h, x.describe(), link_deadline(x)));
             return;
           end
         end
