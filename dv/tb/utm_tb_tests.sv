@@ -2100,7 +2100,6 @@ package utm_test_pkg;
       int value;
       int threshold_drops;
       longint t_write;
-      longint egress_done = -1;
       env.watchdog = 1_000_000;
       env.reset();
       pause_all(env);
@@ -2113,7 +2112,8 @@ package utm_test_pkg;
       env.cycles(40);
       if (held.finished) fail("the jumbo finished before the COMMIT");
 
-      // First COMMIT
+      // First COMMIT. The egress side waits for admission's check of it,
+      // which waits for the jumbo.
       cfg = env.shadow.copy();
       cfg.klass[0].alpha = 3;
       cfg.klass[1].quantum = 4096;
@@ -2125,18 +2125,9 @@ package utm_test_pkg;
       env.model.commit_egress(cfg, t_write, Never);
       while (cycle < t_write + Watch && error_count < error_limit) begin
         env.read(RegStatus, status);
-        if ((status & (StatusPending | StatusIngressPending)) != (StatusPending | StatusIngressPending))
+        if (status != (StatusPending | StatusIngressPending))
           fail($sformatf("STATUS reads %h %0d cycles after a COMMIT whose ingress side waits for a packet",
                          status, env.apb.access_phase - t_write));
-        if (!(status & StatusEgressPending) && egress_done < 0) egress_done = env.apb.access_phase;
-        if ((status & StatusEgressPending) && egress_done >= 0)
-          fail($sformatf("STATUS.EGRESS_PENDING is set again in cycle %0d", env.apb.access_phase));
-      end
-      if (egress_done < 0)
-        fail($sformatf("STATUS.EGRESS_PENDING stays set for %0d cycles with the egress idle", Watch));
-      else begin
-        note($sformatf("EGRESS_PENDING read low %0d cycles after the COMMIT", egress_done - t_write));
-        env.model.egress_until = egress_done;
       end
 
       // Shadow read-back
