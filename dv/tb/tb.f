@@ -12,6 +12,7 @@ utm_tb_tests.sv
 utm_tb_settle_test.sv
 utm_tb_spec_tests.sv
 utm_tb_link_tests.sv
+utm_tb_promise_tests.sv
 utm_tb_walk_cover.sv
 utm_tb_storm_monitor.sv
 tb_top.sv

@@ -6,6 +6,7 @@ module tb_top;
   import utm_test_pkg::*;
   import utm_spec_test_pkg::*;
   import utm_link_test_pkg::*;
+  import utm_promise_test_pkg::*;
 
   logic clk;
   int reset_cycles;
@@ -91,13 +92,15 @@ module tb_top;
     debug = $test$plusargs("UTM_DEBUG");
     void'($value$plusargs("UTM_SEED=%d", seed));
     env = new(name, seed, s_axis, m_axis, apb, ctrl);
-    if (!known_test(name) && !spec_test_known(name) && !link_test_known(name)) begin
+    if (!known_test(name) && !spec_test_known(name) && !link_test_known(name) &&
+        !promise_test_known(name)) begin
       finish_test($sformatf("no test named %s", name));
     end
     env.start();
     fork
       if (spec_test_known(name)) run_spec_test(env, name);
       else if (link_test_known(name)) run_link_test(env, name);
+      else if (promise_test_known(name)) run_promise_test(env, name);
       else run_test(env, name);
       begin
         while (cycle < env.watchdog && error_count < error_limit) @(posedge clk);
