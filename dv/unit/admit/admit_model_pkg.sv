@@ -48,6 +48,7 @@ package admit_model_pkg;
     int errors;
     int victims_total;
     int decisions[3];
+    outcome_e last_outcome;
 
     // Request under decision
     bit busy;
@@ -146,6 +147,32 @@ package admit_model_pkg;
       return t;
     endfunction
 
+    // Room beside the lossless pools
+    function int room(input int o[NumClasses]);
+      int g = NumCells;
+      for (int k = 0; k < NumClasses; k++) begin
+        g -= pool[k].lossless ? max2(o[k], claimed_reserve(k)) : o[k];
+      end
+      return g;
+    endfunction
+
+    // Cells that admission's check of a COMMIT needs for the shadow pools and
+    // map. A lossless class of the shadow counts its in-flight cells only when
+    // the shadow map moves a queue with linked cells out of it.
+    function int commit_need(input int o[NumClasses], input int lq[NumQueues],
+                             input pool_t next[NumClasses], input int next_map[NumQueues]);
+      int need = total_of(o);
+      for (int k = 0; k < NumClasses; k++) begin
+        int base = o[k];
+        if (!next[k].lossless) continue;
+        for (int q = 0; q < NumQueues; q++) begin
+          if (map[q] == k && next_map[q] != k && lq[q] > 0) base = o[k] - class_linked(lq, k);
+        end
+        need += max2(0, next[k].reserve + next[k].headroom - base);
+      end
+      return need;
+    endfunction
+
     function outcome_e decide(input int o[NumClasses], input int lq[NumQueues], int c, int n,
                               output bit lossless_drop);
       int f = free_space(o);
@@ -161,7 +188,9 @@ package admit_model_pkg;
         if (s <= f + evictable(o, lq, c)) return OutcomeRun;
         return OutcomeDrop;
       end
-      if ((s == 0 || (s <= f && o[c] + n - pool[c].reserve <= alpha_limit(
+      if (((s == 0 && n <= room(
+              o
+          )) || (s <= f && o[c] + n - pool[c].reserve <= alpha_limit(
               f, pool[c].alpha
           ))) && total_ok) begin
         return OutcomeAdmit;
@@ -408,7 +437,8 @@ package admit_model_pkg;
                  admit ? "admit" : "drop",
                  run_victims
                  ));
-      decisions[run_victims>0?OutcomeRun : (admit?OutcomeAdmit : OutcomeDrop)]++;
+      last_outcome = run_victims > 0 ? OutcomeRun : (admit ? OutcomeAdmit : OutcomeDrop);
+      decisions[last_outcome]++;
 
       // Credits of a run are applied at its end, so the next decision sees them
       foreach (pending[i]) begin

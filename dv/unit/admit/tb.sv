@@ -9,6 +9,10 @@ module tb;
   localparam int ErrorLimit = 20;
   localparam int StormArrivals = (NumCells > 64) ? 64 : NumCells - 2;
 
+  // Cycles before a verdict strobe in which admission may have read the
+  // counters for its check of a COMMIT
+  localparam int CheckWindow = 4;
+
   logic clk;
   logic rst_n;
 
@@ -155,8 +159,11 @@ module tb;
   bit cur_unlink_ready;
   bit cur_splice_ready;
 
-  // Commit in progress
+  // Commit in progress, with the verdict of admission's check
   bit commit_open;
+  bit commit_taken;
+  bit commit_refused;
+  bit last_commit_refused;
   bit commit_applied;
   pool_t commit_pool[NumClasses];
   int commit_map[NumQueues];
@@ -182,6 +189,8 @@ module tb;
   int count_unconfirmed;
   int count_quiet_checks;
   int count_negative_free;
+  int count_commit_taken;
+  int count_commit_refused;
   // Limited pop the queue manager model accepted last cycle
   int spent_last = 0;
   int spent_before = 0;
@@ -458,8 +467,10 @@ module tb;
       last_accept = cycle;
     end
 
+    check_verdict();
     if (cfg.ing_applied) begin
       if (!commit_open) fail("commit applied with none pending");
+      if (!commit_taken) fail("walk ended for a commit whose check never passed");
       apply_due = 1;
     end
     model.end_cycle(cycle);
@@ -739,6 +750,62 @@ module tb;
     end
   endtask
 
+  // Cells that the check of the open commit needs, over the cycles in which
+  // admission may have read its counters, with the credits of those cycles
+  // counted and not. Pops and credits only lower the need.
+  function automatic void commit_need_range(output int least, output int most);
+    int settled[NumClasses];
+    int stale  [NumClasses];
+    model.settled_occupancies(settled);
+    stale = model.occupancy;
+    foreach (model.pending[i]) begin
+      if (model.pending[i].cycle <= cycle - CheckWindow - 2) begin
+        stale[model.pending[i].klass] -= model.pending[i].cells;
+      end
+    end
+    least = model.commit_need(settled, model.linked, commit_pool, commit_map);
+    most  = model.commit_need(stale, model.linked, commit_pool, commit_map);
+    for (int x = cycle - CheckWindow; x < cycle; x++) begin
+      int lq[NumQueues];
+      int low;
+      int high;
+      if (x < 0 || model.history_cycle[x%HistoryDepth] != x) continue;
+      lq   = model.history[x%HistoryDepth];
+      low  = model.commit_need(settled, lq, commit_pool, commit_map);
+      high = model.commit_need(stale, lq, commit_pool, commit_map);
+      if (low < least) least = low;
+      if (high > most) most = high;
+    end
+  endfunction
+
+  // Verdict strobes of admission's check against the model
+  function automatic void check_verdict();
+    int least;
+    int most;
+    if (!cfg.ing_taken && !cfg.ing_refused) return;
+    if (cfg.ing_taken && cfg.ing_refused) fail("commit taken and refused in one cycle");
+    if (!commit_open || commit_taken || commit_refused) begin
+      fail("verdict strobe with no commit waiting for its check");
+      return;
+    end
+    if (model.busy || model.writing != 0) begin
+      fail($sformatf(
+           "commit checked with a decision open or %0d packets being written", model.writing));
+    end
+    commit_need_range(least, most);
+    if (cfg.ing_refused) begin
+      count_commit_refused++;
+      commit_refused = 1;
+      if (most <= int'(NumCells))
+        fail($sformatf("commit refused with a need of %0d cells at most", most));
+    end else begin
+      count_commit_taken++;
+      commit_taken = 1;
+      if (least > int'(NumCells))
+        fail($sformatf("commit taken with a need of %0d cells at least", least));
+    end
+  endfunction
+
   // Pause follows the occupancy of the cycle before, raise winning over release
   function automatic void check_pause();
     for (int k = 0; k < PauseWidth; k++) begin
@@ -830,11 +897,14 @@ module tb;
     commit_map = m;
     walk_last = -1;
     commit_applied = 0;
+    commit_taken = 0;
+    commit_refused = 0;
     commit_open = 1;
     cfg.ing_pending = 1'b1;
-    while (!commit_applied) @(negedge clk);
+    while (!commit_applied && !commit_refused) @(negedge clk);
     cfg.ing_pending = 1'b0;
     commit_open = 0;
+    last_commit_refused = commit_refused;
   endtask
 
   task automatic wait_arrivals();
@@ -1119,14 +1189,16 @@ module tb;
     fill_class(0, CellBytes, low_cells);
     fill_class(VideoClass * (NumQueues / NumClasses), CellBytes, video_cells);
 
-    // Reserve over what is in use, so F goes negative
+    // Reserve over what is in use, so F goes negative. A lossy reserve, since
+    // a raise of the audio pool over cells in use would be refused.
     if (NumClasses > 2) begin
-      p[AudioClass].reserve += raise;
+      p[NumClasses-2].reserve += raise;
     end else begin
       p[0].reserve = 4;
       p[1].reserve = 12;
     end
     commit(p, m);
+    if (last_commit_refused) fail("negative F: the commit was refused");
     $display("negative F: F is %0d before the arrivals", free_of_dut());
     if (free_of_dut() >= 0) fail("set-up did not make F negative");
     length_mode = 1;
@@ -1213,8 +1285,10 @@ module tb;
     end
   endtask
 
-  // Reserves moved under a full buffer, so an arrival inside its reserve or headroom
-  // still fails T + n <= NumCells
+  // Reserves moved under a full buffer. A lossy arrival inside its new reserve
+  // finds no room beside the promises and is dropped. The same reserve made
+  // lossless would promise cells in use, so that commit is refused and the
+  // arrivals are decided with the old values.
   task automatic phase_backstop();
     pool_t p[NumClasses];
     int m[NumQueues];
@@ -1243,6 +1317,13 @@ module tb;
       p[0].lossless = lossless;
       p[VideoClass].reserve = NumCells / 2;
       commit(p, m);
+      if (last_commit_refused != lossless) begin
+        fail($sformatf(
+             "backstop, lossless %0d: the commit was %s",
+             lossless,
+             last_commit_refused ? "refused" : "taken"
+             ));
+      end
       length_mode  = 1;
       fixed_length = 2 * CellBytes;
       fixed_queue  = 0;
@@ -1250,6 +1331,96 @@ module tb;
       default_traffic();
       drain($sformatf("backstop, lossless %0d", lossless));
     end
+  endtask
+
+  // Admission's check of a commit at both sides of the buffer: a reserve one
+  // cell over the free cells and one that fills them exactly, then a map that
+  // moves a queue with linked cells out of the lossless class, which counts
+  // that class at its in-flight cells, and one that moves an empty queue
+  task automatic phase_promise_check();
+    pool_t p[NumClasses];
+    int m[NumQueues];
+    int m_next[NumQueues];
+    int per_class = NumQueues / NumClasses;
+    int audio_queue = AudioClass * per_class;
+    int slack;
+    open_config(p, m);
+    p[0].pushout = 1;
+    p[AudioClass].lossless = 1;
+    p[AudioClass].reserve = 1;
+    p[AudioClass].xoff = NumCells + 1;
+    p[AudioClass].xon = NumCells;
+    default_traffic();
+    pct_pop = 0;
+    pct_discard = 0;
+    commit(p, m);
+    fill_class(0, CellBytes, NumCells - 5);
+    slack = NumCells - model.total_of(model.occupancy) - 1;
+    p[AudioClass].reserve = 1 + slack + 1;
+    commit(p, m);
+    if (!last_commit_refused)
+      fail("promise check: a reserve one cell over the free cells was taken");
+    p[AudioClass].reserve = 1 + slack;
+    commit(p, m);
+    if (last_commit_refused)
+      fail("promise check: a reserve that fills the buffer exactly was refused");
+
+    fill_class(audio_queue, CellBytes, p[AudioClass].reserve);
+    fill_class(0, CellBytes, NumCells - p[AudioClass].reserve);
+    m_next = m;
+    m_next[audio_queue] = 0;
+    commit(p, m_next);
+    if (!last_commit_refused)
+      fail("promise check: a map out of audio with the buffer full was taken");
+    m_next = m;
+    m_next[audio_queue+1] = 0;
+    commit(p, m_next);
+    if (last_commit_refused)
+      fail("promise check: a map that moves an empty audio queue was refused");
+    m = m_next;
+    default_traffic();
+    drain("promise check");
+  endtask
+
+  // A lossy arrival inside its reserve while the room beside the audio pool
+  // is used up is dropped, and audio still takes its cell. With two classes
+  // the reserves cannot leave a lossy reserve without room, so the formal
+  // size skips it.
+  task automatic phase_room_rule();
+    pool_t p[NumClasses];
+    int m[NumQueues];
+    int per_class = NumQueues / NumClasses;
+    int room_class = NumClasses - 2;
+    if (NumClasses <= 2) return;
+    open_config(p, m);
+    p[0].pushout = 1;
+    p[AudioClass].lossless = 1;
+    p[AudioClass].reserve = 1;
+    p[AudioClass].xoff = NumCells + 1;
+    p[AudioClass].xon = NumCells;
+    default_traffic();
+    pct_pop = 0;
+    pct_discard = 0;
+    pct_mismatch = 0;
+    commit(p, m);
+    fill_class(0, CellBytes, NumCells - 1);
+    p[room_class].reserve = 10;
+    commit(p, m);
+    if (last_commit_refused) fail("room rule: a lossy reserve was refused");
+    length_mode  = 1;
+    fixed_length = MinLenBytes;
+    fixed_queue  = room_class * per_class;
+    run_arrivals(1);
+    while (model.busy) @(negedge clk);
+    if (model.last_outcome != OutcomeDrop)
+      fail("room rule: the lossy arrival inside its reserve was admitted");
+    fixed_queue = AudioClass * per_class;
+    run_arrivals(1);
+    while (model.busy) @(negedge clk);
+    if (model.last_outcome != OutcomeAdmit)
+      fail("room rule: the audio arrival inside its reserve was dropped");
+    default_traffic();
+    drain("room rule");
   endtask
 
   // Walk steps at every cycle from two after to three before a pop request on
@@ -1409,6 +1580,10 @@ module tb;
     walk_guard_last = 0;
     apply_due = 0;
     commit_open = 0;
+    commit_taken = 0;
+    commit_refused = 0;
+    count_commit_taken = 0;
+    count_commit_refused = 0;
     default_traffic();
     cfg.ing_pending = 1'b0;
     cfg.shadow_map = '{default: '0};
@@ -1429,6 +1604,8 @@ module tb;
     phase_pop_sweep();
     phase_refused(8);
     phase_backstop();
+    phase_promise_check();
+    phase_room_rule();
     phase_pause();
     phase_walk_race();
     phase_random(24, arrivals);
@@ -1455,6 +1632,8 @@ module tb;
     $display("events: %0d speculative unlinks not confirmed", count_unconfirmed);
     $display("events: %0d pause rises, %0d falls, %0d counter checks, %0d decisions with F < 0",
              count_pause_rise, count_pause_fall, count_quiet_checks, count_negative_free);
+    $display("events: %0d commits taken by admission's check, %0d refused", count_commit_taken,
+             count_commit_refused);
   endfunction
 
 endmodule
