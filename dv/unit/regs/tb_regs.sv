@@ -404,12 +404,48 @@ module tb_regs;
     refused = shadow_need() > NumCells;
     apb(1'b1, CommitAddr, 32'h1, 4'hF, rdata, err);
     check(!err, "COMMIT ended with PSLVERR");
-    if (refused) begin
-      error_model[ErrorCommitRefused] = 1'b1;
-    end else begin
-      ing_pending_model = 1'b1;
-      egr_pending_model = 1'b1;
-    end
+    if (refused) error_model[ErrorCommitRefused] = 1'b1;
+    else ing_pending_model = 1'b1;
+  endtask
+
+  // Strobes of admission and the scheduler, one cycle each from a falling
+  // edge. The egress side becomes pending only once admission's check passes.
+  task automatic strobe_taken();
+    @(negedge clk);
+    cfg.ing_taken = 1'b1;
+    @(negedge clk);
+    cfg.ing_taken = 1'b0;
+    egr_pending_model = 1'b1;
+  endtask
+
+  task automatic strobe_refused();
+    @(negedge clk);
+    cfg.ing_refused = 1'b1;
+    @(negedge clk);
+    cfg.ing_refused = 1'b0;
+    ing_pending_model = 1'b0;
+    error_model[ErrorCommitRefused] = 1'b1;
+  endtask
+
+  task automatic strobe_applied(bit egress = 1'b0);
+    @(negedge clk);
+    cfg.ing_applied = 1'b1;
+    cfg.egr_apply   = egress;
+    @(negedge clk);
+    cfg.ing_applied = 1'b0;
+    cfg.egr_apply = 1'b0;
+    ing_pending_model = 1'b0;
+    if (egress && egr_pending_model) apply_egress_model();
+    if (egress) egr_pending_model = 1'b0;
+  endtask
+
+  task automatic strobe_egress();
+    @(negedge clk);
+    cfg.egr_apply = 1'b1;
+    @(negedge clk);
+    cfg.egr_apply = 1'b0;
+    if (egr_pending_model) apply_egress_model();
+    egr_pending_model = 1'b0;
   endtask
 
   task automatic expect_status(string what);
@@ -628,24 +664,22 @@ module tb_regs;
     int spare;
     logic [31:0] old_reserve;
 
-    // Exactly full is accepted
+    // Exactly full is accepted, and the egress side waits for admission's check
     need = shadow_need();
     old_reserve = model[class_addr(0, 'h04)];
     spare = NumCells - need;
     write_reg(class_addr(0, 'h04), old_reserve + 32'(spare));
     check(shadow_need() == NumCells, "reserve sum not at the buffer size");
+    write_reg(PortBurstAddr, 32'h0000_1234);
     commit();
     expect_status("COMMIT of a full buffer");
     expect_reg(ErrorAddr, 32'(error_model), "no refusal at the buffer size");
-    @(negedge clk);
-    cfg.ing_applied = 1'b1;
-    cfg.egr_apply   = 1'b1;
-    apply_egress_model();
-    @(negedge clk);
-    cfg.ing_applied = 1'b0;
-    cfg.egr_apply = 1'b0;
-    ing_pending_model = 1'b0;
-    egr_pending_model = 1'b0;
+    strobe_egress();
+    check_cfg_outputs("apply strobe before the check");
+    expect_status("apply strobe before the check");
+    strobe_taken();
+    expect_status("check passed");
+    strobe_applied(1'b1);
     check_cfg_outputs("applied");
     expect_status("applied");
 
@@ -655,10 +689,7 @@ module tb_regs;
     check(error_model[ErrorCommitRefused], "model did not refuse");
     expect_reg(ErrorAddr, 32'(error_model), "refused COMMIT");
     expect_status("refused COMMIT");
-    @(negedge clk);
-    cfg.egr_apply = 1'b1;
-    @(negedge clk);
-    cfg.egr_apply = 1'b0;
+    strobe_egress();
     check_cfg_outputs("apply strobe after a refusal");
     write_reg(ErrorAddr, 32'h1 << ErrorCommitRefused);
     error_model[ErrorCommitRefused] = 1'b0;
@@ -679,6 +710,9 @@ module tb_regs;
     error_model[ErrorCommitRefused] = 1'b0;
     write_reg(class_addr(0, 'h00), class_reset(0, 'h00));
     write_reg(class_addr(0, 'h08), class_reset(0, 'h08));
+    strobe_taken();
+    strobe_applied(1'b1);
+    expect_status("lossy headroom applied");
 
     // Ingress first, then egress, with a merged COMMIT
     write_reg(class_addr(NumClasses - 1, 'h10), 32'h1234);
@@ -692,46 +726,113 @@ module tb_regs;
     commit();
     commit();
     expect_status("merged COMMIT");
-    @(negedge clk);
-    cfg.ing_applied = 1'b1;
-    @(negedge clk);
-    cfg.ing_applied   = 1'b0;
-    ing_pending_model = 1'b0;
+    strobe_taken();
+    expect_status("merged COMMIT checked");
+    strobe_applied();
     expect_status("ingress applied");
     check_cfg_outputs("ingress applied");
-    @(negedge clk);
-    cfg.egr_apply = 1'b1;
-    @(negedge clk);
-    cfg.egr_apply = 1'b0;
-    apply_egress_model();
-    egr_pending_model = 1'b0;
+    strobe_egress();
     check_cfg_outputs("egress applied");
     expect_status("both applied");
 
     // A strobe with nothing pending loads nothing
     write_reg(PortRateAddr, 32'h0000_0999);
-    @(negedge clk);
-    cfg.egr_apply = 1'b1;
-    @(negedge clk);
-    cfg.egr_apply = 1'b0;
+    strobe_egress();
     check_cfg_outputs("strobe without COMMIT");
+
+    // Refused by admission's check: no field on either side, the error bit
+    // and its interrupt, and nothing pending
+    write_reg(IrqEnableAddr, 32'h1 << ErrorCommitRefused);
+    write_reg(class_addr(0, 'h18), 32'h0000_3333);
+    commit();
+    expect_status("COMMIT waiting for its check");
+    strobe_refused();
+    expect_status("refused by the check");
+    expect_reg(ErrorAddr, 32'(error_model), "refused by the check");
+    check(irq, "IRQ low after a refusal by the check");
+    strobe_egress();
+    check_cfg_outputs("apply strobe after a refusal by the check");
+    expect_all_rw("shadow after a refusal by the check");
+    write_reg(ErrorAddr, 32'h1 << ErrorCommitRefused);
+    error_model[ErrorCommitRefused] = 1'b0;
+    write_reg(IrqEnableAddr, 32'h0);
+    @(negedge clk);
+    check(!irq, "IRQ high after the refusal was cleared");
+
+    // A COMMIT in the cycle that ends a pending one starts a new one
+    test_commit_at_end(1'b1);
+    test_commit_at_end(1'b0);
 
     // Back to the reset profile
     foreach (regs[i]) begin
       if (regs[i].access == ReadWrite) write_reg(regs[i].addr, regs[i].reset);
     end
     commit();
-    @(negedge clk);
-    cfg.ing_applied = 1'b1;
-    cfg.egr_apply   = 1'b1;
-    apply_egress_model();
-    @(negedge clk);
-    cfg.ing_applied = 1'b0;
-    cfg.egr_apply = 1'b0;
-    ing_pending_model = 1'b0;
-    egr_pending_model = 1'b0;
+    strobe_taken();
+    strobe_applied(1'b1);
     expect_status("reset profile applied");
     check_cfg_outputs("reset profile applied");
+  endtask
+
+  // Cycles from the setup of a COMMIT write to the cycle whose edge raises
+  // the ingress pending flag
+  task automatic measure_commit_offset(output int offset);
+    logic [31:0] rdata;
+    bit err;
+    int setup = cycle;
+    bit done = 1'b0;
+    offset = -1;
+    fork
+      begin
+        apb(1'b1, CommitAddr, 32'h1, 4'hF, rdata, err);
+        check(!err, "COMMIT ended with PSLVERR");
+        done = 1'b1;
+      end
+      while (!done) begin
+        @(negedge clk);
+        if (offset < 0 && cfg.ing_pending) offset = cycle - 1 - setup;
+      end
+    join
+    ing_pending_model = 1'b1;
+    check(offset >= 0, "COMMIT never raised the ingress pending flag");
+  endtask
+
+  // The refusal or the walk's end of a pending COMMIT in the cycle in which
+  // the next COMMIT takes effect. The next one stays pending and is checked
+  // on its own.
+  task automatic test_commit_at_end(bit refuse);
+    logic [31:0] rdata;
+    bit err;
+    int offset;
+    int setup;
+    bit done = 1'b0;
+    measure_commit_offset(offset);
+    write_reg(PortBurstAddr, refuse ? 32'h0000_0444 : 32'h0000_0555);
+    setup = cycle;
+    fork
+      begin
+        apb(1'b1, CommitAddr, 32'h1, 4'hF, rdata, err);
+        check(!err, "COMMIT ended with PSLVERR");
+        done = 1'b1;
+      end
+      while (!done) begin
+        cfg.ing_refused = refuse && cycle - setup == offset;
+        cfg.ing_applied = !refuse && cycle - setup == offset;
+        @(negedge clk);
+      end
+    join
+    cfg.ing_refused = 1'b0;
+    cfg.ing_applied = 1'b0;
+    if (refuse) error_model[ErrorCommitRefused] = 1'b1;
+    expect_status($sformatf("COMMIT in the cycle of %s", refuse ? "a refusal" : "a walk's end"));
+    expect_reg(ErrorAddr, 32'(error_model), "COMMIT in the cycle that ends a pending one");
+    strobe_taken();
+    strobe_egress();
+    check_cfg_outputs("the next COMMIT checked and applied");
+    strobe_applied();
+    expect_status("the next COMMIT applied");
+    write_reg(ErrorAddr, 32'h1 << ErrorCommitRefused);
+    error_model[ErrorCommitRefused] = 1'b0;
   endtask
 
   task automatic read_counter(int q, int kind, output logic [StatWidth-1:0] value);
@@ -978,8 +1079,13 @@ module tb_regs;
         read_reg(low_addr, low);
         read_reg(high_addr, high);
         check(low == want[31:0] && high == 32'(want[39:32]), $sformatf(
-              "counter %0d of queue %0d at %0h reads LO 0x%08h and HI 0x%08h", kind, q, want, low,
-              high));
+              "counter %0d of queue %0d at %0h reads LO 0x%08h and HI 0x%08h",
+              kind,
+              q,
+              want,
+              low,
+              high
+              ));
         present(event_of(kind, q));
         @(negedge clk);
         present(no_events());
@@ -998,7 +1104,11 @@ module tb_regs;
       read_reg(high_addr, high);
       check(low == 32'h0 && high == 32'h1, $sformatf(
             "counter %0d of queue %0d wrapped in the setup cycle reads LO 0x%08h and HI 0x%08h",
-            kind, q, low, high));
+            kind,
+            q,
+            low,
+            high
+            ));
 
       // Events that cross the wrap between the two reads stay out of the HI word
       preset_counter(high_queue, kind, 40'h00_FFFF_FFFE);
@@ -1010,14 +1120,19 @@ module tb_regs;
       present(no_events());
       read_reg(high_addr, high);
       check(low == 32'hFFFF_FFFE && high == 32'h0, $sformatf(
-            "counter %0d of queue %0d read across the wrap gives LO 0x%08h and HI 0x%08h", kind, q,
-            low, high));
+            "counter %0d of queue %0d read across the wrap gives LO 0x%08h and HI 0x%08h",
+            kind,
+            q,
+            low,
+            high
+            ));
       want = model_count(kind, q);
       read_reg(low_addr, low);
       read_reg(high_addr, high);
-      check(want == 40'h01_0000_0001 && low == 32'h1 && high == 32'h1, $sformatf(
-            "counter %0d of queue %0d past the wrap reads LO 0x%08h and HI 0x%08h", kind, q, low,
-            high));
+      check(
+          want == 40'h01_0000_0001 && low == 32'h1 && high == 32'h1, $sformatf(
+          "counter %0d of queue %0d past the wrap reads LO 0x%08h and HI 0x%08h", kind, q, low, high
+          ));
     end
     expect_counters("after the word wrap");
   endtask
@@ -1135,7 +1250,8 @@ module tb_regs;
         present(no_events());
         clear_with_event(bit_index, e, write_at, write_at);
         check(error_model[bit_index], "model lost an error raised with its clear");
-        check(!irq_fell, $sformatf("IRQ fell at a clear of bit %0d that met a new error", bit_index));
+        check(!irq_fell, $sformatf("IRQ fell at a clear of bit %0d that met a new error", bit_index
+              ));
         expect_reg(ErrorAddr, 32'(error_model), "new error in the clear cycle");
       end
 
@@ -1264,6 +1380,8 @@ module tb_regs;
   endtask
 
   initial begin
+    cfg.ing_taken = 1'b0;
+    cfg.ing_refused = 1'b0;
     cfg.ing_applied = 1'b0;
     cfg.egr_apply = 1'b0;
     cls.total = '0;
