@@ -82,6 +82,22 @@ Links and pops change only in-flight cells and which packets can be victims,
 so the model enumerates them only for a pushout arrival and only in its victim
 classes. Releases are enumerated for every decision.
 
+A COMMIT that passes the register-side check can still be refused by
+admission, which checks its lossless pools against the cells in use. Each
+branch keeps the COMMITs it has reached and those it refused, and decides with
+the settings of the last one applied. When a branch reaches a COMMIT, the
+model runs the check on the branch's counters twice: without the pops and
+releases whose windows reach the COMMIT's, and with all of them. These events
+only lower the need, so the COMMIT passes for sure when the first passes and
+is refused for sure when the second fails, and otherwise the branch forks. A
+COMMIT whose lossless classes were all lossless before, promise no more and
+keep their queues passes whatever the counters, because the room beside the
+promises is never negative. After any other COMMIT the environment reads
+ERROR once PENDING is low, and where COMMIT_REFUSED was clear in every branch
+before, that read settles the verdict and drops the branches that took the
+other one. The egress settings of such a COMMIT count as open, and the
+scheduler checks skip its window, until the verdict is known.
+
 In a video storm against a running egress nearly every decision forks, because
 a release may come before or after it. The branches soon meet again: whether a
 release comes before arrival ``i`` or before arrival ``i+1``, the victim order is
@@ -130,8 +146,8 @@ cycles from what the ports showed.
                          presented. While it has not been presented, up to 40 cycles after the
                          last beat, plus 5 for each short or discarded packet of the Link row
                          ahead of it, or the end of a run that holds it. A decision that may
-                         have waited for COMMITs moves the 40 cycles to NumQueues + 34, and each
-                         further COMMIT adds NumQueues + 9.
+                         have waited for COMMITs moves the 40 cycles to NumQueues + 36, and each
+                         further COMMIT adds NumQueues + 11.
    Drop, charge          From the start of the decision window of the packet to 16 cycles after
                          its end, plus two cycles for each victim of its run.
    Eviction (PUSH)       The same window, of the arrival that evicts.
@@ -183,8 +199,9 @@ Checks
                                  that are not lossless.
    Scheduler                     No packet chosen while its ``pause_rx`` bit was
                                  high over its whole choice window. No class
-                                 chosen while a higher strict class held a linked
-                                 packet and was not paused (skipped while any
+                                 chosen while a higher strict class held a
+                                 packet past its link limit (held by a COMMIT
+                                 or not) and was not paused (skipped while any
                                  shaper is on). DWRR shares and shaper rates are
                                  measured in their own tests.
    Protocol                      TVALID held with stable beat, no gap inside a
@@ -223,8 +240,10 @@ tests' own checks.
    ==================  ===================================================  ====================================
    admission_cg        admit and drop of a lossless class, admit, evict     every decision, its first outcome
                        and no-room drop of a pushout class, admit and
-                       drop of a lossy class, drop for the declared
-                       length, decision with a negative F
+                       drop of a lossy class, drop of a lossy arrival
+                       inside its reserve with no room beside the
+                       lossless pools, drop for the declared length,
+                       decision with a negative F
    victim_cg           victim of class 0 to 4, runs of one, two to eight    every victim
                        and nine or more victims
    pushout_egress_cg   run with a release open, run with a pop open         every run
@@ -235,7 +254,8 @@ tests' own checks.
                                                                             class holding a linked packet
    length_error_cg     short, long, TLAST early, TLAST late, wrong TKEEP    every packet with a length error
    map_walk_cg         cells moved, under traffic, during XOFF              every COMMIT that changes the map
-   commit_cg           applied, refused                                     every COMMIT
+   commit_cg           applied, refused when written, refused by            every COMMIT, at its verdict
+                       admission's check
    size_cg             64 and 9,216 bytes                                   every packet that leaves
    backpressure_cg     first, inner and last beat held by TREADY            every beat held
    reset_cg            reset inside an ingress packet, inside an egress     every reset
@@ -317,8 +337,8 @@ under their own names.
    pool_overclaim               A COMMIT refused for a lossless headroom and traffic under  COMMIT_REFUSED, no ingress
                                 the kept values, a headroom under the audio occupancy,      stall over 208 cycles
                                 a full queue remapped into audio
-   negative_free_space          Audio reserve raised by 300 over cells in use (F = -300),   drop with nothing evicted, a
-                                then a 72-cell and a one-cell video arrival                 run from negative F, no hang
+   negative_free_space          The reserve of class 6 raised by 300 over cells in use, so  drop with nothing evicted, a
+                                F is -300, then a 72-cell and a one-cell video arrival      run from negative F, no hang
    audio_behind_control_100m    100 Mb/s, port burst 0, audio arrival bisected to the       latency under serialization of
                                 cycle from which a 9,216-byte class 6 packet goes first     9,216 bytes plus 100 cycles
    audio_behind_jumbo_100m      The same with the jumbo in class 0, a DWRR class            as above
@@ -361,9 +381,10 @@ under their own names.
                                 open with fifteen one-beat errors, some have valid gaps.
                                 ENQ of every good packet is read one cycle past its link
                                 limit
-   commit_status                COMMIT of an alpha and a quantum while a jumbo stalls       STATUS bits, class 0 threshold
-                                mid-packet, shadow read-back, a second COMMIT with another  under the second alpha
-                                alpha
+   commit_status                COMMIT of an alpha and a quantum while a jumbo stalls       STATUS bits (EGRESS_PENDING
+                                mid-packet, shadow read-back, a second COMMIT with another  low while the check waits),
+                                alpha                                                       class 0 threshold under the
+                                                                                            second alpha
    register_map                 Reserved bits and byte strobes of every writable register,  PSLVERR with no effect, reset
                                 unmapped, misaligned and read-only addresses, each          values, irq and pause_tx low in
                                 IRQ_ENABLE and ERROR bit, PAUSE in traffic, reset with      reset
@@ -415,6 +436,18 @@ under their own names.
                                 and sent meanwhile, and a 9,216-byte video arrival that     admitted on released space
                                 finds F + E short of it with E above zero, reads in         after the first drop, the
                                 traffic                                                     jumbo dropped, no victim
+   lossless_promise             Audio lossless with a reserve of one, the lossy classes     every verdict, decision,
+                                filled with one-cell packets until refused, the audio       counter, ERROR bit and packet
+                                reserve raised to 7 and a two-cell audio packet, the same   against the model, class 0 out
+                                COMMIT again once 6 cells have drained, and audio filled    at the port's pace after the
+                                to its reserve with the other classes full. Then a lossy    refusal, promised audio packets
+                                arrival inside its reserve with no room beside the audio    out intact, a lossy drop for
+                                pool, a COMMIT refused with an alpha and a class shaper in  the room rule
+                                it, a map that moves a queue with linked cells out of
+                                audio, and a lossy class with cells made lossless one cell
+                                over and exactly at the free cells. lossless_promise_small
+                                runs the same at the formal size (reserve 8, a three-cell
+                                packet) without the case of the room rule
    ===========================  ==========================================================  ===============================
 
 Port rates are the real rates in bytes per cycle at 450 MHz (1,820, 45,511 and
@@ -432,17 +465,24 @@ runs build the same testbench at the formal size.
    regs_unit             The registers alone behind an APB host: an access in the    every field against the register
                          first cycle after reset, reset values, the software         tables, counters and marks
                          header, RW fields, reserved bits and byte lanes, read-only  against the events presented,
-                         and unmapped addresses, the COMMIT check and apply,         ERROR bits and ``irq``
-                         counters with the carry, the 40-bit wrap and the low
-                         word's wrap past 2^32, a W1C meeting its error event,
-                         marks, back-to-back accesses, a second reset
+                         and unmapped addresses, the COMMIT check and apply, the     ERROR bits and ``irq``, the
+                         egress side waiting for admission's taken strobe, a         pending flags against the
+                         refusal by admission's check, a COMMIT in the cycle of a    verdict strobes
+                         refusal or of a walk's end, counters with the carry, the
+                         40-bit wrap and the low word's wrap past 2^32, a W1C
+                         meeting its error event, marks, back-to-back accesses, a
+                         second reset
    regs_unit_small       The same at the formal size                                 as above
    admit_unit            Admission and pushout with behavioural queues, writer and   every decision and victim against
                          dequeue: the reset configuration, a video storm, runs of    the admission model, every counter
-                         several victims, the second victim of one class, F below    zero after each drain
-                         zero, a pop swept around a pushout decision, pops taking
-                         the victims while the unlink waits, reserves moved under
-                         a full buffer, audio pause, map walk steps around a pop,
+                         several victims, the second victim of one class, F below    zero after each drain, every
+                         zero, a pop swept around a pushout decision, pops taking    verdict of the COMMIT check
+                         the victims while the unlink waits, reserves moved under    against the cells it needs over
+                         a full buffer, the COMMIT check one cell over and exactly   the cycles of the check
+                         at the free cells, a map that moves a queue with linked
+                         cells out of the lossless class and one that moves an
+                         empty queue, a lossy arrival with no room beside the
+                         audio pool, audio pause, map walk steps around a pop,
                          random legal configurations with COMMITs
    admit_unit_small      The same at the formal size                                 as above
    sched_unit            The scheduler against a behavioural queue manager and       every pop and deficit against the
@@ -612,6 +652,22 @@ Limits
   its window, so releases and arrivals alternate there but never meet within
   a window, and ``storm_egress`` still ends each storm 64 cells short of the
   evictable space.
+* The model runs admission's check of a COMMIT on the counters of a branch
+  when the branch reaches the COMMIT. Pops and releases that are still open
+  count both ways, but one that the branch already holds as definite is not
+  taken back. Under traffic a check that the design made before such an
+  event is therefore judged on a lower need than the design saw, so a COMMIT
+  that the design should have refused there may pass unnoticed. The tests
+  that raise a lossless promise do so with the egress paused, where the check
+  is exact.
+* With two classes a lossy arrival inside its reserve always finds room
+  beside the audio pool, because a reserve with no room left beside that
+  pool would make the reserves and the audio headroom sum past NumCells,
+  which the register-side check refuses. ``lossless_promise_small`` and
+  ``admit_unit_small`` therefore skip the case of the room rule.
+* The top-level testbench builds at the formal size from
+  ``dv/tb/tb_small.f``, and only ``lossless_promise`` runs there. The other
+  tests keep the queue and class numbers of the full size.
 * The scheduler checks are bounded, not exact. The choice of the next queue is
   not predicted, only the rules above and the measured shares.
 * High-water marks, and occupancies read in traffic, are checked against
