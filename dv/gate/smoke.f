@@ -14,4 +14,5 @@
 ../tb/utm_tb_link_tests.sv
 ../tb/utm_tb_capacity_tests.sv
 ../tb/utm_tb_progress_tests.sv
+../tb/utm_tb_promise_tests.sv
 ../tb/tb_top.sv

@@ -14,6 +14,7 @@ utm_tb_spec_tests.sv
 utm_tb_link_tests.sv
 utm_tb_capacity_tests.sv
 utm_tb_progress_tests.sv
+utm_tb_promise_tests.sv
 utm_tb_walk_cover.sv
 utm_tb_storm_monitor.sv
 tb_top.sv
