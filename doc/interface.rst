@@ -80,9 +80,9 @@ irq                 out   1      OR of the enabled sticky error bits
    m_axis_tuser  8:6       class           Class the packet was charged to
    ============  ========  ==============  =============================================
 
-At the formal size only the low bits of the queue and class fields are used and
-the rest are ignored. Unused pause bits are zero on ``pause_tx`` and ignored on
-``pause_rx``.
+At the formal size only the low bits of the queue and class fields are used.
+The rest are ignored on ``s_axis_tuser`` and zero on ``m_axis_tuser``. Unused
+pause bits are zero on ``pause_tx`` and ignored on ``pause_rx``.
 
 Clock and reset
 ---------------
@@ -92,8 +92,9 @@ partial reset. In every cycle in which ``rst_n`` is low, ``s_axis_tready``,
 ``m_axis_tvalid``, ``pready`` and ``pslverr`` are low, so no port accepts or
 offers a transfer, not even in the first cycle of a reset. ``pause_tx`` and
 ``irq`` are registered and are low from the cycle after the first clock edge
-with ``rst_n`` low. Every queue, counter, register and pending operation is cleared, and
-every register field returns to the reset value in the register table.
+with ``rst_n`` low. One clock edge with ``rst_n`` low is enough to clear every
+queue, counter, register and pending operation and to return every register
+field to the reset value in the register table.
 Packets in the buffer are lost without being counted. A packet that was
 partly received when reset was asserted is forgotten, and the source must
 start its next packet with a first beat.
@@ -174,7 +175,9 @@ classes. It is raised in the cycle after the occupancy of the class reaches or
 passes its XOFF threshold, and lowered in the cycle after the occupancy falls to
 its XON threshold or below. While the occupancy stays between the two, the bit
 keeps its state. For a class that is not lossless the bit is low. When XON is
-not below XOFF, raising wins.
+not below XOFF, raising wins. The bit follows the thresholds in use, so a
+COMMIT that moves XOFF or XON past an unchanged occupancy changes it in the
+cycle after the new values are applied.
 
 ``pause_rx[k]`` high masks class ``k`` out of new scheduling decisions. A packet
 that was already chosen leaves in full. The input is sampled every cycle and
@@ -543,6 +546,8 @@ zero without error.
    0x030    CLASS_MISMATCH   RO      31:0 arrivals whose TUSER class differed    0
    =======  ===============  ======  ==========================================  ==============
 
+IRQ_ENABLE has no shadow copy and takes effect when written.
+
 Each class ``k`` has eight registers at ``0x100 + 0x20 k``.
 
 .. table:: Class registers
@@ -636,7 +641,8 @@ to 200 before a read shows 200 with a mark of 340, and after HWM_CLEAR it shows
 200 with a mark of 200.
 
 A read of PAUSE returns ``pause_tx`` and ``pause_rx`` as they were in the cycle
-before its access phase or in a cycle of the access phase.
+before its access phase or in a cycle of the access phase. The ``pause_rx`` bits
+of classes that the build lacks read as zero.
 
 Errors
 ------
