@@ -103,6 +103,25 @@ The block is ready in the first cycle after ``rst_n`` rises. In that cycle
 ``s_axis_tready`` may be high and an APB access may start. ``pause_rx`` is
 sampled from that cycle on.
 
+Port delays
+-----------
+
+The layout is timed at a period of 2,222 ps with the following delays outside
+the block.
+
+.. table:: Port delays
+
+   ============================  ==========================  ===============
+   Ports                         Delay outside the block     Minimum delay
+   ============================  ==========================  ===============
+   Inputs but clk, ideal driver  444 ps (20% of the period)  111 ps (5%)
+   Outputs, no load              444 ps                      111 ps
+   ============================  ==========================  ===============
+
+``rst_n`` reaches ``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` (and
+through it ``pslverr``) through logic in the cycle it falls, so it needs the
+same input budget as data.
+
 Ingress
 -------
 
