@@ -323,9 +323,10 @@ Scheduling
 
 Dequeue asks for the next packet whenever the beats of the packets already
 chosen that have not left at the egress are no more than ``LOOKAHEAD`` (a port
-register). The scheduler then chooses among the eligible classes and issues a
-pop. A class is eligible when one of its queues holds a packet, its
-``pause_rx`` bit is low, its own shaper allows it, and the port shaper allows it.
+register) and every chosen packet but the last has released its cells. The
+scheduler then chooses among the eligible classes and issues a pop. A class is
+eligible when one of its queues holds a packet, its ``pause_rx`` bit is low,
+its own shaper allows it, and the port shaper allows it.
 
 1. Strict classes come first, the highest class number first.
 2. Otherwise the classes that are not strict share by deficit weighted round
@@ -336,19 +337,26 @@ pop. A class is eligible when one of its queues holds a packet, its
 Both levels use the same rule. Each member (a class, or a queue within its
 class) has a signed deficit. A member whose deficit is positive may send, and
 the chosen packet's length in bytes is subtracted from it afterwards, so a
-deficit may go negative. Members are visited in round-robin order from the last
-one served, and the member served last keeps the turn while its deficit stays
-positive. When no eligible member has a positive deficit, every eligible member
-gains one quantum per cycle until one of them does. Deficits are kept across
-idle periods and configuration changes, and a refused pop leaves them as they
-were. A queue whose pop is refused takes no part in the decisions until a
-pop is accepted, or until no class is eligible without the refused queues. It
-is neither picked nor credited meanwhile, and its class counts as backlogged
-only through its other non-empty queues that were not refused. Over many
-packets each backlogged member's share of bytes is within one longest packet
-plus one quantum of its quantum's share, as long as no pop of it is refused.
-Each refused pop can move up to one round of the other members' quanta away
-from it.
+deficit may go negative. Members are visited in round-robin order starting at
+the member served last, which keeps the turn while its deficit stays positive.
+So once credit has made its deficit positive again, the member served last may
+be chosen again. After reset both levels start at member 0 (class 0, and the
+lowest-numbered queue of each class), as pushout does.
+
+When no eligible member has a positive deficit, every eligible member gains one
+quantum per cycle until one of them does. This background credit runs in every
+cycle in which its condition holds, whether or not dequeue is asking. Classes
+are credited only while they are eligible. The queues of a class are credited
+while they hold a packet, also while ``pause_rx`` or a shaper holds the class.
+Deficits are kept across idle periods and configuration changes, and a refused
+pop leaves them as they were. A queue whose pop is refused takes no part in the
+decisions until a pop is accepted, or until no class is eligible without the
+refused queues. It is neither picked nor credited meanwhile, and its class
+counts as backlogged only through its other non-empty queues that were not
+refused. Over many packets each backlogged member's share of bytes is within
+one longest packet plus one quantum of its quantum's share, as long as no pop
+of it is refused. Each refused pop can move up to one round of the other
+members' quanta away from it.
 
 A shaper is a token bucket of bytes with 16 fractional bits. Each cycle it
 gains its rate and is capped at its burst. When a packet is chosen the class
@@ -386,13 +394,14 @@ cycle is free within the stated window.
                                                         arrival's charge and every earlier run's victims.
    Link of an admitted packet                           Some cycle after its last beat is accepted. When no
                                                         pushout run is under way from its first beat to its
-                                                        link and the egress idles, it is in the queue no
-                                                        later than ``24 + 5 e`` cycles after that beat. Here
-                                                        ``e`` counts the packets among the 16 that reached
-                                                        admission just before it that carried fewer than
-                                                        four beats or were discarded for a length error.
-                                                        When its decision waits for a COMMIT, the limit under
-                                                        the same conditions is ``NumQueues + 18 + 5 e``
+                                                        link and the egress idles (no pop asked for or under
+                                                        way, as while every backlogged class is paused), it is
+                                                        in the queue no later than ``24 + 5 e`` cycles after
+                                                        that beat. Here ``e`` counts the packets among the 16
+                                                        that reached admission just before it that carried
+                                                        fewer than four beats or were discarded for a length
+                                                        error. When its decision waits for a COMMIT, the limit
+                                                        under the same conditions is ``NumQueues + 18 + 5 e``
                                                         cycles (82 at full size with ``e = 0``), and each
                                                         further COMMIT that holds the decision adds
                                                         ``NumQueues + 9``.
@@ -407,11 +416,14 @@ cycle is free within the stated window.
                                                         packet is chosen no earlier than the cycle in which
                                                         the unsent beats of the packets before it fall to
                                                         ``LOOKAHEAD``.
-   Scheduling decision                                  Within 8 cycles of the request when a class is
-                                                        eligible, plus 5 cycles for every refused pop and
-                                                        one cycle for every credit cycle in between (see
-                                                        below), and the first beat is presented within 8
-                                                        more cycles.
+   Scheduling decision                                  Within 8 cycles of the request, plus 5 cycles for every
+                                                        refused pop and one cycle for every credit cycle in
+                                                        between (see below). The request is the first cycle in
+                                                        which dequeue asks for a packet (see Scheduling) and a
+                                                        class is eligible. The first beat is presented within 8
+                                                        more cycles, counted from the decision or from the
+                                                        acceptance of the last beat of the packet before,
+                                                        whichever is later.
    Discard credit                                       Applied before the next admission decision.
    Pushout run                                          Answered in ``A+3`` for a request taken in ``A`` that
                                                         needs one victim. Each further victim adds at most
