@@ -705,7 +705,11 @@ Progress bound
 Here a decision is a pop that the queue manager accepts. A refused pop is no
 decision, but a wait is counted through it. Take a class ``c`` that stays
 backlogged, unpaused and allowed by its own shaper and by the port shaper,
-with the quanta held constant and every quantum at least one byte.
+with every quantum at least one byte. The bounds below hold from the first
+decision at which every deficit is within its quantum, after the quanta or the
+map last changed. Deficits are kept across a COMMIT, so after one lowers a
+quantum a deficit can exceed it, and the member then keeps the turn past the
+bound.
 
 A strict class ``c`` is chosen at the first decision at which no higher strict
 class is eligible, plus one decision for every refused pop of ``c``. A class
@@ -716,15 +720,15 @@ class is eligible, plus one decision for every refused pop of ``c``. A class
 of the decisions at which no strict class is eligible, plus ``S(c)`` more for
 every pop of class ``c`` that is refused in that time. ``L`` is the longest
 packet, ``Q`` are the class quanta and ``S(c)`` is the sum of ``ceil(Q_j / 64)``
-over the other classes ``j`` that are not strict. The reason is that a deficit
-never exceeds its quantum, so between two cycles of background credit every
-other member sends at most ``ceil(Q_j / 64)`` packets, and ``c`` is positive
-after at most ``ceil(L / Q_c)`` such cycles. A refused pop keeps ``c`` out of
-the decisions until one is made (see Scheduling), and the other members may be
-credited once while it is out, which costs ``c`` at most one more round of
-theirs. The port is kept busy meanwhile, so a class whose pops keep being
-refused, for example one whose head packets fit in no slack of a long pushout
-storm, has no bound while the refusals last.
+over the other classes ``j`` that are not strict. The reason is that from then
+on a deficit never exceeds its quantum, so between two cycles of background
+credit every other member sends at most ``ceil(Q_j / 64)`` packets, and ``c``
+is positive after at most ``ceil(L / Q_c)`` such cycles. A refused pop keeps
+``c`` out of the decisions until one is made (see Scheduling), and the other
+members may be credited once while it is out, which costs ``c`` at most one
+more round of theirs. The port is kept busy meanwhile, so a class whose pops
+keep being refused, for example one whose head packets fit in no slack of a
+long pushout storm, has no bound while the refusals last.
 
 The same bound, with the queue quanta, holds for a non-empty queue ``q`` among
 the decisions of its class: ``N(q) = (ceil(L / Q_q) + 1) x S(q) + 1`` plus
