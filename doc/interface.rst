@@ -229,6 +229,14 @@ where ``R_k`` is the reserve and ``H_k`` the headroom. ``F`` is negative when
 software raises a reserve over cells already in use, and it is not clamped in
 any test below except the dynamic threshold.
 
+The room left beside the lossless pools is
+
+``G = NumCells - sum over lossless k of max(O_k, R_k + H_k) - sum over other k of O_k``,
+
+which is never below ``F``. Admission and the COMMIT check of Configuration
+keep ``G`` at zero or more, so every lossless class can always take its whole
+``R + H``.
+
 Admission
 ---------
 
@@ -244,13 +252,21 @@ the shared space. The decision follows the class mode.
    lossless        ``O_c + n <= R_c + H_c``                                    Drop, sticky lossless-drop
    pushout         ``s <= F``                                                 Pushout when ``s <= F + E(c)``,
                                                                               otherwise drop with no eviction
-   other (lossy)   ``s = 0``, or ``s <= F`` and ``O_c + n - R_c <= A_c``      Drop
+   other (lossy)   ``s = 0`` and ``n <= G``, or ``s <= F`` and                Drop
+                   ``O_c + n - R_c <= A_c``
    ==============  =========================================================  ==============================
 
-Lossless has priority over pushout when both mode bits are set. Every
-admission also requires ``T + n <= NumCells``. This cannot fail while the
-reserves and headrooms fit in the buffer, which COMMIT enforces, and an arrival
-that fails it is dropped.
+Lossless has priority over pushout when both mode bits are set. ``G`` is read
+when ``F`` is, and a pushout arrival never compares it. Every admission also
+requires ``T + n <= NumCells``, and an arrival that fails it is dropped. This
+backstop never fails for a lossless arrival within ``R + H``, because ``G`` is
+zero or more, so every drop of a lossless arrival is a drop over ``R + H`` and
+sets ERROR.LOSSLESS_DROP.
+
+A lossy arrival inside its reserve (``s = 0``) is dropped while ``n > G``, and
+counted as a drop with no error bit. This happens only while ``F < 0``, as
+after a COMMIT that raised a reserve over cells that other classes hold, and
+lasts until those cells drain.
 
 The dynamic threshold ``A_c`` is ``alpha_c x max(F, 0)`` with ``alpha_c = 2^(a - 6)``
 for the 4-bit register code ``a`` from 0 to 9 (1/64 to 8). Codes above 9 act as
@@ -401,10 +417,10 @@ cycle is free within the stated window.
                                                         that reached admission just before it that carried
                                                         fewer than four beats or were discarded for a length
                                                         error. When its decision waits for a COMMIT, the limit
-                                                        under the same conditions is ``NumQueues + 18 + 5 e``
-                                                        cycles (82 at full size with ``e = 0``), and each
+                                                        under the same conditions is ``NumQueues + 20 + 5 e``
+                                                        cycles (84 at full size with ``e = 0``), and each
                                                         further COMMIT that holds the decision adds
-                                                        ``NumQueues + 9``.
+                                                        ``NumQueues + 11``.
    Release of a packet that left                        Its cells return no earlier than the cycle after it
                                                         is chosen, nor earlier than 2 cycles after the
                                                         acceptance of the beat that left 8 beats before its
@@ -500,8 +516,10 @@ Requests that meet
                                                  packet is still being written or waits to link and no
                                                  decision or run is open, and no request is taken until it
                                                  ends.
-   COMMIT and traffic                            Applied at the boundaries in Configuration. No packet is
-                                                 charged to one class and credited to another.
+   COMMIT and traffic                            Checked and applied at the boundaries in Configuration, so
+                                                 the cells in use at the admission boundary decide whether
+                                                 admission refuses it. No packet is charged to one class and
+                                                 credited to another.
    Counter or occupancy change and a read of     A read includes every change of the cycles before its access
    that register                                 phase and none of the cycles after the one with PREADY high. A
                                                  change in a cycle of the access phase may or may not be included.
@@ -516,32 +534,60 @@ Configuration
 
 Software writes the shadow copy of every configuration field and then writes
 COMMIT. STATUS.PENDING reads as one until the new values are in use on both
-sides. Fields read back their shadow value. Software should not write shadow
-fields while PENDING is set, because the values in use are those in the
-shadow at the cycle each side applies them.
+sides or the COMMIT is refused. Fields read back their shadow value. Software
+must not write shadow fields while PENDING is set. A pending COMMIT applies
+the shadow as it stands in the cycle each side applies it, even values for
+which a COMMIT written meanwhile was refused, so the checks below would no
+longer hold. A COMMIT while one is pending is merged with it, and a COMMIT
+written in the cycle that ends a pending one starts a new one.
 
-A COMMIT is refused when the sum over classes of ``R_k``, plus ``H_k`` for lossless
-classes, exceeds ``NumCells``. ERROR.COMMIT_REFUSED is then set and the active
-values are kept. A COMMIT while one is pending is merged with it.
-
-The egress fields (class strict, shaped and early bits, quanta, rates, bursts,
-port control) are applied before the next scheduling decision, at once if
-none is in progress.
+A COMMIT is checked twice. When it is written, it is refused if the sum over
+classes of ``R_k``, plus ``H_k`` for lossless classes, exceeds ``NumCells``. A
+COMMIT that passes is checked again by admission against the cells in use, as
+described below. A COMMIT refused by either check sets ERROR.COMMIT_REFUSED,
+leaves STATUS.PENDING clear and applies no field on either side.
 
 The ingress fields (the map, the lossless and pushout bits, alpha, reserves,
 headrooms, XOFF and XON) are applied at the next admission boundary, when no
 decision or run is in progress. Admission then holds new arrivals
 (``s_axis_tready`` falls once the beat FIFO fills), waits until no admitted
-packet is still being written, applies the pool fields, and walks the queues
-in order, one per cycle. The walk reads a queue in one cycle and, at the end
-of the next, moves the cells of the packets linked in that queue from the old
-class's occupancy to the new one's and switches the queue's active class
-together, so links, pops and the scheduler never see a class that disagrees
-with the counters. From the cycle before the walk reads queue 0 until it has
-read the last queue, a pop of the queue being read or of the queue after it
-waits, at most three cycles in a row. A packet being read keeps the class it
-was charged to until it is released. A moved queue keeps its deficit. The first
-arrival after the walk is decided with the new values.
+packet is still being written or waits to link, and then takes two cycles to
+check that
+
+``T + sum over classes k lossless in the shadow of max(0, R'_k + H'_k - B_k) <= NumCells``
+
+with the shadow reserves ``R'`` and headrooms ``H'``, the shadow map and the
+counters of that cycle. ``B_k`` is ``O_k``, or ``I_k`` for a class from which
+the shadow map moves a queue that holds at least one linked cell. If the check
+fails, the COMMIT is refused, and admission takes the held arrivals again and
+decides the first one with the old values. Otherwise it applies the pool
+fields and walks the queues in order, one per cycle. The walk reads a queue in
+one cycle and, at the end of the next, moves the cells of the packets linked
+in that queue from the old class's occupancy to the new one's and switches the
+queue's active class together, so links, pops and the scheduler never see a
+class that disagrees with the counters. From the cycle before the walk reads
+queue 0 until it has read the last queue, a pop of the queue being read or of
+the queue after it waits, at most three cycles in a row. A packet being read
+keeps the class it was charged to until it is released. A moved queue keeps
+its deficit. The first arrival after the walk is decided with the new values.
+
+The egress fields (class strict, shaped and early bits, quanta, rates, bursts,
+port control) wait for the admission check. Once it has passed, they are
+applied before the next scheduling decision, at once if none is in progress.
+STATUS.INGRESS_PENDING is set from the COMMIT until the walk ends or the check
+fails, and STATUS.EGRESS_PENDING from the pass of the check until the egress
+fields are applied.
+
+The admission check keeps ``G`` at zero or more (see Classes and pools), and
+because it counts the cells in use it can refuse a COMMIT whose reserves and
+headrooms fit in the buffer. For example, at the full size, while lossy classes
+hold 2,047 cells and class 7 is lossless with a reserve of 1, no headroom and
+no cells, ``G`` is zero, and a COMMIT that raises that reserve to 7 is refused
+until 6 cells have drained. Under a load that keeps refilling the shared space
+it is refused again when retried, so software should first lower the pools of
+the other classes or wait for the buffer to drain. A class that the map moves a
+non-empty queue out of is counted at ``I_k``, so such a COMMIT may be refused
+although the walk would have fitted.
 
 Registers
 ---------
@@ -688,12 +734,17 @@ Errors
    Wrong TLAST position or last-beat TKEEP               Discard, drop and length-error counts,
                                                          ERROR.LENGTH_ERROR
    TUSER class differs from the active map               Admitted under the mapped class, CLASS_MISMATCH
-   Lossless class over ``R + H``                         Drop, drop count, ERROR.LOSSLESS_DROP
-   No room and nothing evictable                         Drop, drop count, nothing evicted
+   Lossless class over ``R + H``, the only drop of a     Drop, drop count, ERROR.LOSSLESS_DROP
+   lossless arrival
+   No room and nothing evictable, or a lossy arrival     Drop, drop count, nothing evicted
+   inside its reserve while ``n > G``
    APB access to an unmapped address, or a write to a    PSLVERR, no effect
    read-only register
-   COMMIT whose reserves and headrooms exceed the        Refused, ERROR.COMMIT_REFUSED, active values kept
-   buffer
+   COMMIT whose reserves and headrooms exceed the        Refused when written, ERROR.COMMIT_REFUSED, no
+   buffer                                                field applied on either side
+   COMMIT whose lossless pools do not fit beside the     Refused at the admission boundary,
+   cells in use (Configuration)                          ERROR.COMMIT_REFUSED, no field applied on either
+                                                         side, held arrivals taken again
    ====================================================  ====================================================
 
 ``irq`` is high while any ERROR bit is set whose IRQ_ENABLE bit is set. Writing
