@@ -80,9 +80,9 @@ irq                 out   1      OR of the enabled sticky error bits
    m_axis_tuser  8:6       class           Class the packet was charged to
    ============  ========  ==============  =============================================
 
-At the formal size only the low bits of the queue and class fields are used and
-the rest are ignored. Unused pause bits are zero on ``pause_tx`` and ignored on
-``pause_rx``.
+At the formal size only the low bits of the queue and class fields are used.
+The rest are ignored on ``s_axis_tuser`` and zero on ``m_axis_tuser``. Unused
+pause bits are zero on ``pause_tx`` and ignored on ``pause_rx``.
 
 Clock and reset
 ---------------
@@ -92,8 +92,9 @@ partial reset. In every cycle in which ``rst_n`` is low, ``s_axis_tready``,
 ``m_axis_tvalid``, ``pready`` and ``pslverr`` are low, so no port accepts or
 offers a transfer, not even in the first cycle of a reset. ``pause_tx`` and
 ``irq`` are registered and are low from the cycle after the first clock edge
-with ``rst_n`` low. Every queue, counter, register and pending operation is cleared, and
-every register field returns to the reset value in the register table.
+with ``rst_n`` low. One clock edge with ``rst_n`` low is enough to clear every
+queue, counter, register and pending operation and to return every register
+field to the reset value in the register table.
 Packets in the buffer are lost without being counted. A packet that was
 partly received when reset was asserted is forgotten, and the source must
 start its next packet with a first beat.
@@ -101,6 +102,25 @@ start its next packet with a first beat.
 The block is ready in the first cycle after ``rst_n`` rises. In that cycle
 ``s_axis_tready`` may be high and an APB access may start. ``pause_rx`` is
 sampled from that cycle on.
+
+Port delays
+-----------
+
+The layout is timed at a period of 2,222 ps with the following delays outside
+the block.
+
+.. table:: Port delays
+
+   ============================  ==========================  ===============
+   Ports                         Delay outside the block     Minimum delay
+   ============================  ==========================  ===============
+   Inputs but clk, ideal driver  444 ps (20% of the period)  111 ps (5%)
+   Outputs, no load              444 ps                      111 ps
+   ============================  ==========================  ===============
+
+``rst_n`` reaches ``s_axis_tready``, ``m_axis_tvalid`` and ``pready`` (and
+through it ``pslverr``) through logic in the cycle it falls, so it needs the
+same input budget as data.
 
 Ingress
 -------
@@ -174,7 +194,9 @@ classes. It is raised in the cycle after the occupancy of the class reaches or
 passes its XOFF threshold, and lowered in the cycle after the occupancy falls to
 its XON threshold or below. While the occupancy stays between the two, the bit
 keeps its state. For a class that is not lossless the bit is low. When XON is
-not below XOFF, raising wins.
+not below XOFF, raising wins. The bit follows the thresholds in use, so a
+COMMIT that moves XOFF or XON past an unchanged occupancy changes it in the
+cycle after the new values are applied.
 
 ``pause_rx[k]`` high masks class ``k`` out of new scheduling decisions. A packet
 that was already chosen leaves in full. The input is sampled every cycle and
@@ -207,6 +229,14 @@ where ``R_k`` is the reserve and ``H_k`` the headroom. ``F`` is negative when
 software raises a reserve over cells already in use, and it is not clamped in
 any test below except the dynamic threshold.
 
+The room left beside the lossless pools is
+
+``G = NumCells - sum over lossless k of max(O_k, R_k + H_k) - sum over other k of O_k``,
+
+which is never below ``F``. Admission and the COMMIT check of Configuration
+keep ``G`` at zero or more, so every lossless class can always take its whole
+``R + H``.
+
 Admission
 ---------
 
@@ -222,13 +252,21 @@ the shared space. The decision follows the class mode.
    lossless        ``O_c + n <= R_c + H_c``                                    Drop, sticky lossless-drop
    pushout         ``s <= F``                                                 Pushout when ``s <= F + E(c)``,
                                                                               otherwise drop with no eviction
-   other (lossy)   ``s = 0``, or ``s <= F`` and ``O_c + n - R_c <= A_c``      Drop
+   other (lossy)   ``s = 0`` and ``n <= G``, or ``s <= F`` and                Drop
+                   ``O_c + n - R_c <= A_c``
    ==============  =========================================================  ==============================
 
-Lossless has priority over pushout when both mode bits are set. Every
-admission also requires ``T + n <= NumCells``. This cannot fail while the
-reserves and headrooms fit in the buffer, which COMMIT enforces, and an arrival
-that fails it is dropped.
+Lossless has priority over pushout when both mode bits are set. ``G`` is read
+when ``F`` is, and a pushout arrival never compares it. Every admission also
+requires ``T + n <= NumCells``, and an arrival that fails it is dropped. This
+backstop never fails for a lossless arrival within ``R + H``, because ``G`` is
+zero or more, so every drop of a lossless arrival is a drop over ``R + H`` and
+sets ERROR.LOSSLESS_DROP.
+
+A lossy arrival inside its reserve (``s = 0``) is dropped while ``n > G``, and
+counted as a drop with no error bit. This happens only while ``F < 0``, as
+after a COMMIT that raised a reserve over cells that other classes hold, and
+lasts until those cells drain.
 
 The dynamic threshold ``A_c`` is ``alpha_c x max(F, 0)`` with ``alpha_c = 2^(a - 6)``
 for the 4-bit register code ``a`` from 0 to 9 (1/64 to 8). Codes above 9 act as
@@ -301,9 +339,10 @@ Scheduling
 
 Dequeue asks for the next packet whenever the beats of the packets already
 chosen that have not left at the egress are no more than ``LOOKAHEAD`` (a port
-register). The scheduler then chooses among the eligible classes and issues a
-pop. A class is eligible when one of its queues holds a packet, its
-``pause_rx`` bit is low, its own shaper allows it, and the port shaper allows it.
+register) and every chosen packet but the last has released its cells. The
+scheduler then chooses among the eligible classes and issues a pop. A class is
+eligible when one of its queues holds a packet, its ``pause_rx`` bit is low,
+its own shaper allows it, and the port shaper allows it.
 
 1. Strict classes come first, the highest class number first.
 2. Otherwise the classes that are not strict share by deficit weighted round
@@ -314,19 +353,26 @@ pop. A class is eligible when one of its queues holds a packet, its
 Both levels use the same rule. Each member (a class, or a queue within its
 class) has a signed deficit. A member whose deficit is positive may send, and
 the chosen packet's length in bytes is subtracted from it afterwards, so a
-deficit may go negative. Members are visited in round-robin order from the last
-one served, and the member served last keeps the turn while its deficit stays
-positive. When no eligible member has a positive deficit, every eligible member
-gains one quantum per cycle until one of them does. Deficits are kept across
-idle periods and configuration changes, and a refused pop leaves them as they
-were. A queue whose pop is refused takes no part in the decisions until a
-pop is accepted, or until no class is eligible without the refused queues. It
-is neither picked nor credited meanwhile, and its class counts as backlogged
-only through its other non-empty queues that were not refused. Over many
-packets each backlogged member's share of bytes is within one longest packet
-plus one quantum of its quantum's share, as long as no pop of it is refused.
-Each refused pop can move up to one round of the other members' quanta away
-from it.
+deficit may go negative. Members are visited in round-robin order starting at
+the member served last, which keeps the turn while its deficit stays positive.
+So once credit has made its deficit positive again, the member served last may
+be chosen again. After reset both levels start at member 0 (class 0, and the
+lowest-numbered queue of each class), as pushout does.
+
+When no eligible member has a positive deficit, every eligible member gains one
+quantum per cycle until one of them does. This background credit runs in every
+cycle in which its condition holds, whether or not dequeue is asking. Classes
+are credited only while they are eligible. The queues of a class are credited
+while they hold a packet, also while ``pause_rx`` or a shaper holds the class.
+Deficits are kept across idle periods and configuration changes, and a refused
+pop leaves them as they were. A queue whose pop is refused takes no part in the
+decisions until a pop is accepted, or until no class is eligible without the
+refused queues. It is neither picked nor credited meanwhile, and its class
+counts as backlogged only through its other non-empty queues that were not
+refused. Over many packets each backlogged member's share of bytes is within
+one longest packet plus one quantum of its quantum's share, as long as no pop
+of it is refused. Each refused pop can move up to one round of the other
+members' quanta away from it.
 
 A shaper is a token bucket of bytes with 16 fractional bits. Each cycle it
 gains its rate and is capped at its burst. When a packet is chosen the class
@@ -364,16 +410,17 @@ cycle is free within the stated window.
                                                         arrival's charge and every earlier run's victims.
    Link of an admitted packet                           Some cycle after its last beat is accepted. When no
                                                         pushout run is under way from its first beat to its
-                                                        link and the egress idles, it is in the queue no
-                                                        later than ``24 + 5 e`` cycles after that beat. Here
-                                                        ``e`` counts the packets among the 16 that reached
-                                                        admission just before it that carried fewer than
-                                                        four beats or were discarded for a length error.
-                                                        When its decision waits for a COMMIT, the limit under
-                                                        the same conditions is ``NumQueues + 18 + 5 e``
-                                                        cycles (82 at full size with ``e = 0``), and each
+                                                        link and the egress idles (no pop asked for or under
+                                                        way, as while every backlogged class is paused), it is
+                                                        in the queue no later than ``24 + 5 e`` cycles after
+                                                        that beat. Here ``e`` counts the packets among the 16
+                                                        that reached admission just before it that carried
+                                                        fewer than four beats or were discarded for a length
+                                                        error. When its decision waits for a COMMIT, the limit
+                                                        under the same conditions is ``NumQueues + 20 + 5 e``
+                                                        cycles (84 at full size with ``e = 0``), and each
                                                         further COMMIT that holds the decision adds
-                                                        ``NumQueues + 9``.
+                                                        ``NumQueues + 11``.
    Release of a packet that left                        Its cells return no earlier than the cycle after it
                                                         is chosen, nor earlier than 2 cycles after the
                                                         acceptance of the beat that left 8 beats before its
@@ -385,11 +432,14 @@ cycle is free within the stated window.
                                                         packet is chosen no earlier than the cycle in which
                                                         the unsent beats of the packets before it fall to
                                                         ``LOOKAHEAD``.
-   Scheduling decision                                  Within 8 cycles of the request when a class is
-                                                        eligible, plus 5 cycles for every refused pop and
-                                                        one cycle for every credit cycle in between (see
-                                                        below), and the first beat is presented within 8
-                                                        more cycles.
+   Scheduling decision                                  Within 8 cycles of the request, plus 5 cycles for every
+                                                        refused pop and one cycle for every credit cycle in
+                                                        between (see below). The request is the first cycle in
+                                                        which dequeue asks for a packet (see Scheduling) and a
+                                                        class is eligible. The first beat is presented within 8
+                                                        more cycles, counted from the decision or from the
+                                                        acceptance of the last beat of the packet before,
+                                                        whichever is later.
    Discard credit                                       Applied before the next admission decision.
    Pushout run                                          Answered in ``A+3`` for a request taken in ``A`` that
                                                         needs one victim. Each further victim adds at most
@@ -466,8 +516,10 @@ Requests that meet
                                                  packet is still being written or waits to link and no
                                                  decision or run is open, and no request is taken until it
                                                  ends.
-   COMMIT and traffic                            Applied at the boundaries in Configuration. No packet is
-                                                 charged to one class and credited to another.
+   COMMIT and traffic                            Checked and applied at the boundaries in Configuration, so
+                                                 the cells in use at the admission boundary decide whether
+                                                 admission refuses it. No packet is charged to one class and
+                                                 credited to another.
    Counter or occupancy change and a read of     A read includes every change of the cycles before its access
    that register                                 phase and none of the cycles after the one with PREADY high. A
                                                  change in a cycle of the access phase may or may not be included.
@@ -482,32 +534,60 @@ Configuration
 
 Software writes the shadow copy of every configuration field and then writes
 COMMIT. STATUS.PENDING reads as one until the new values are in use on both
-sides. Fields read back their shadow value. Software should not write shadow
-fields while PENDING is set, because the values in use are those in the
-shadow at the cycle each side applies them.
+sides or the COMMIT is refused. Fields read back their shadow value. Software
+must not write shadow fields while PENDING is set. A pending COMMIT applies
+the shadow as it stands in the cycle each side applies it, even values for
+which a COMMIT written meanwhile was refused, so the checks below would no
+longer hold. A COMMIT while one is pending is merged with it, and a COMMIT
+written in the cycle that ends a pending one starts a new one.
 
-A COMMIT is refused when the sum over classes of ``R_k``, plus ``H_k`` for lossless
-classes, exceeds ``NumCells``. ERROR.COMMIT_REFUSED is then set and the active
-values are kept. A COMMIT while one is pending is merged with it.
-
-The egress fields (class strict, shaped and early bits, quanta, rates, bursts,
-port control) are applied before the next scheduling decision, at once if
-none is in progress.
+A COMMIT is checked twice. When it is written, it is refused if the sum over
+classes of ``R_k``, plus ``H_k`` for lossless classes, exceeds ``NumCells``. A
+COMMIT that passes is checked again by admission against the cells in use, as
+described below. A COMMIT refused by either check sets ERROR.COMMIT_REFUSED,
+leaves STATUS.PENDING clear and applies no field on either side.
 
 The ingress fields (the map, the lossless and pushout bits, alpha, reserves,
 headrooms, XOFF and XON) are applied at the next admission boundary, when no
 decision or run is in progress. Admission then holds new arrivals
 (``s_axis_tready`` falls once the beat FIFO fills), waits until no admitted
-packet is still being written, applies the pool fields, and walks the queues
-in order, one per cycle. The walk reads a queue in one cycle and, at the end
-of the next, moves the cells of the packets linked in that queue from the old
-class's occupancy to the new one's and switches the queue's active class
-together, so links, pops and the scheduler never see a class that disagrees
-with the counters. From the cycle before the walk reads queue 0 until it has
-read the last queue, a pop of the queue being read or of the queue after it
-waits, at most three cycles in a row. A packet being read keeps the class it
-was charged to until it is released. A moved queue keeps its deficit. The first
-arrival after the walk is decided with the new values.
+packet is still being written or waits to link, and then takes two cycles to
+check that
+
+``T + sum over classes k lossless in the shadow of max(0, R'_k + H'_k - B_k) <= NumCells``
+
+with the shadow reserves ``R'`` and headrooms ``H'``, the shadow map and the
+counters of that cycle. ``B_k`` is ``O_k``, or ``I_k`` for a class from which
+the shadow map moves a queue that holds at least one linked cell. If the check
+fails, the COMMIT is refused, and admission takes the held arrivals again and
+decides the first one with the old values. Otherwise it applies the pool
+fields and walks the queues in order, one per cycle. The walk reads a queue in
+one cycle and, at the end of the next, moves the cells of the packets linked
+in that queue from the old class's occupancy to the new one's and switches the
+queue's active class together, so links, pops and the scheduler never see a
+class that disagrees with the counters. From the cycle before the walk reads
+queue 0 until it has read the last queue, a pop of the queue being read or of
+the queue after it waits, at most three cycles in a row. A packet being read
+keeps the class it was charged to until it is released. A moved queue keeps
+its deficit. The first arrival after the walk is decided with the new values.
+
+The egress fields (class strict, shaped and early bits, quanta, rates, bursts,
+port control) wait for the admission check. Once it has passed, they are
+applied before the next scheduling decision, at once if none is in progress.
+STATUS.INGRESS_PENDING is set from the COMMIT until the walk ends or the check
+fails, and STATUS.EGRESS_PENDING from the pass of the check until the egress
+fields are applied.
+
+The admission check keeps ``G`` at zero or more (see Classes and pools), and
+because it counts the cells in use it can refuse a COMMIT whose reserves and
+headrooms fit in the buffer. For example, at the full size, while lossy classes
+hold 2,047 cells and class 7 is lossless with a reserve of 1, no headroom and
+no cells, ``G`` is zero, and a COMMIT that raises that reserve to 7 is refused
+until 6 cells have drained. Under a load that keeps refilling the shared space
+it is refused again when retried, so software should first lower the pools of
+the other classes or wait for the buffer to drain. A class that the map moves a
+non-empty queue out of is counted at ``I_k``, so such a COMMIT may be refused
+although the walk would have fitted.
 
 Registers
 ---------
@@ -542,6 +622,8 @@ zero without error.
    0x02C    LENGTH_ERRORS    RO      31:0 packets with a length error            0
    0x030    CLASS_MISMATCH   RO      31:0 arrivals whose TUSER class differed    0
    =======  ===============  ======  ==========================================  ==============
+
+IRQ_ENABLE has no shadow copy and takes effect when written.
 
 Each class ``k`` has eight registers at ``0x100 + 0x20 k``.
 
@@ -636,7 +718,8 @@ to 200 before a read shows 200 with a mark of 340, and after HWM_CLEAR it shows
 200 with a mark of 200.
 
 A read of PAUSE returns ``pause_tx`` and ``pause_rx`` as they were in the cycle
-before its access phase or in a cycle of the access phase.
+before its access phase or in a cycle of the access phase. The ``pause_rx`` bits
+of classes that the build lacks read as zero.
 
 Errors
 ------
@@ -651,12 +734,17 @@ Errors
    Wrong TLAST position or last-beat TKEEP               Discard, drop and length-error counts,
                                                          ERROR.LENGTH_ERROR
    TUSER class differs from the active map               Admitted under the mapped class, CLASS_MISMATCH
-   Lossless class over ``R + H``                         Drop, drop count, ERROR.LOSSLESS_DROP
-   No room and nothing evictable                         Drop, drop count, nothing evicted
+   Lossless class over ``R + H``, the only drop of a     Drop, drop count, ERROR.LOSSLESS_DROP
+   lossless arrival
+   No room and nothing evictable, or a lossy arrival     Drop, drop count, nothing evicted
+   inside its reserve while ``n > G``
    APB access to an unmapped address, or a write to a    PSLVERR, no effect
    read-only register
-   COMMIT whose reserves and headrooms exceed the        Refused, ERROR.COMMIT_REFUSED, active values kept
-   buffer
+   COMMIT whose reserves and headrooms exceed the        Refused when written, ERROR.COMMIT_REFUSED, no
+   buffer                                                field applied on either side
+   COMMIT whose lossless pools do not fit beside the     Refused at the admission boundary,
+   cells in use (Configuration)                          ERROR.COMMIT_REFUSED, no field applied on either
+                                                         side, held arrivals taken again
    ====================================================  ====================================================
 
 ``irq`` is high while any ERROR bit is set whose IRQ_ENABLE bit is set. Writing
@@ -668,7 +756,11 @@ Progress bound
 Here a decision is a pop that the queue manager accepts. A refused pop is no
 decision, but a wait is counted through it. Take a class ``c`` that stays
 backlogged, unpaused and allowed by its own shaper and by the port shaper,
-with the quanta held constant and every quantum at least one byte.
+with every quantum at least one byte. The bounds below hold from the first
+decision at which every deficit is within its quantum, after the quanta or the
+map last changed. Deficits are kept across a COMMIT, so after one lowers a
+quantum a deficit can exceed it, and the member then keeps the turn past the
+bound.
 
 A strict class ``c`` is chosen at the first decision at which no higher strict
 class is eligible, plus one decision for every refused pop of ``c``. A class
@@ -679,15 +771,15 @@ class is eligible, plus one decision for every refused pop of ``c``. A class
 of the decisions at which no strict class is eligible, plus ``S(c)`` more for
 every pop of class ``c`` that is refused in that time. ``L`` is the longest
 packet, ``Q`` are the class quanta and ``S(c)`` is the sum of ``ceil(Q_j / 64)``
-over the other classes ``j`` that are not strict. The reason is that a deficit
-never exceeds its quantum, so between two cycles of background credit every
-other member sends at most ``ceil(Q_j / 64)`` packets, and ``c`` is positive
-after at most ``ceil(L / Q_c)`` such cycles. A refused pop keeps ``c`` out of
-the decisions until one is made (see Scheduling), and the other members may be
-credited once while it is out, which costs ``c`` at most one more round of
-theirs. The port is kept busy meanwhile, so a class whose pops keep being
-refused, for example one whose head packets fit in no slack of a long pushout
-storm, has no bound while the refusals last.
+over the other classes ``j`` that are not strict. The reason is that from then
+on a deficit never exceeds its quantum, so between two cycles of background
+credit every other member sends at most ``ceil(Q_j / 64)`` packets, and ``c``
+is positive after at most ``ceil(L / Q_c)`` such cycles. A refused pop keeps
+``c`` out of the decisions until one is made (see Scheduling), and the other
+members may be credited once while it is out, which costs ``c`` at most one
+more round of theirs. The port is kept busy meanwhile, so a class whose pops
+keep being refused, for example one whose head packets fit in no slack of a
+long pushout storm, has no bound while the refusals last.
 
 The same bound, with the queue quanta, holds for a non-empty queue ``q`` among
 the decisions of its class: ``N(q) = (ceil(L / Q_q) + 1) x S(q) + 1`` plus
