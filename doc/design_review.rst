@@ -22,7 +22,9 @@ could not follow and one that a directed simulation showed the RTL did not
 meet. The change that lets the queue manager take its own limited pop out of the
 pop slack (Q1) was read the same way before its RTL. No fault was shown in
 it, but the reading found F1, a fault of the tree before it, and the gaps G1
-to G5. The table keeps each case, the fix that went into the plan and the
+to G5. The change that keeps room beside the lossless pools for every lossy
+arrival, and checks a COMMIT against the cells in use before applying it, was
+read the same way before its RTL and added L1 to L6. The table keeps each case, the fix that went into the plan and the
 specification, and the test or run that covers it. Test names are those of
 the test list, and a run is named by its make target.
 
@@ -157,4 +159,27 @@ the test list, and a run is named by its make target.
    G5    Mutant rows of the queue manager moved with the     minor     Rows 27, 28, 35 and 36 moved to their new lines. 28,   the four rows, run alone with the simulator (run.py --ids)
          change.                                                       35 and 36 are still killed and 27 is still proved
                                                                        equivalent.
+   L1    A link that lands after the COMMIT check moves      serious   The check starts only once no admitted packet is       admit_unit (every taken and refused verdict judged against
+         cells out of a lossless class that the check                  still being written or waits to link (the count of     the cells over the check's cycles), utm_admit_sva (G never
+         counted as still holding them, so G falls below               admitted packets runs until the link), and it samples  negative, verdicts recomputed) in every top-level test
+         zero after the walk and an audio arrival inside R             the counters of that cycle.
+         + H fails the backstop with no error bit.
+   L2    A COMMIT whose ingress side is refused has its      serious   A refused COMMIT applies nothing on either side. The   top_lossless_promise (a refused COMMIT with a class shaper
+         egress side applied at once, so a role swap leaves            egress fields wait for admission's verdict and apply   in it holds nothing back), regs_unit, top_commit_status
+         audio lossless but no longer strict behind video.             only after it passes.
+   L3    The room rule, read when F is, refuses a video      serious   Only the lossy row compares G, and only for an         top_video_storm, top_storm_egress, top_lossless_promise (the
+         arrival that needs a pushout run, since G equals F            arrival inside its reserve. A pushout arrival never    room rule)
+         when no lossy class is under its reserve.                     compares it, and s <= F after its run gives n <= G.
+   L4    The Link row's limits for a decision held by a      minor     The check takes two cycles, so the limits are          top_commit_held_link, top_map_rewrite
+         COMMIT are no longer true once the check adds                 NumQueues + 20 + 5 e and NumQueues + 11 for each
+         cycles.                                                       further COMMIT.
+   L5    A COMMIT merged after the check, or written in the  minor     Shadow writes while PENDING is set are forbidden, and  regs_unit (a COMMIT in the cycle of a refusal and of the
+         cycle that ends a pending one, leaves unclear                 a COMMIT written in the cycle that ends a pending one  walk's end stays pending)
+         which values were checked and whether the new                 starts a new one.
+         COMMIT is kept.
+   L6    The check counts a class that the map moves a non-  minor     None in the design. The Configuration section states   top_lossless_promise (a map that moves a queue with linked
+         empty queue out of at I, and counts cells in use,             both limits and what software can do.                  cells out of audio)
+         so it can refuse a COMMIT that would have fitted,
+         and under a load that refills the shared space a
+         retried raise of a lossless pool is refused again.
    ====  ==================================================  ========  =====================================================  ============================================================
