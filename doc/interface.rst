@@ -586,7 +586,9 @@ no cells, ``G`` is zero, and a COMMIT that raises that reserve to 7 is refused
 until 6 cells have drained. Under a load that keeps refilling the shared space
 it is refused again when retried, so software should first lower the pools of
 the other classes or wait for the buffer to drain. A class that the map moves a
-non-empty queue out of is counted at ``I_k``, so such a COMMIT may be refused
+non-empty queue out of is counted at ``I_k``, and the cells that the map moves
+into a lossless class are not counted for it, because they can leave by a pop
+before the walk reaches their queue. Such a COMMIT may therefore be refused
 although the walk would have fitted.
 
 Registers
