@@ -2340,7 +2340,14 @@ package utm_tb_pkg;
     function void advance();
       forever begin
         bit progress = 0;
-        if (pending.size() > 0) begin
+
+        // A packet that left before the next decision opens is checked ahead
+        // of it, because that decision takes the pop as done and removes the
+        // packet from its queue
+        bit egress_first = egress_pending.size() > 0 && pending.size() > 0 &&
+            packets[egress_pending[0]].decided &&
+            packets[egress_pending[0]].t_present < packets[pending[0]].t_first;
+        if (pending.size() > 0 && !egress_first) begin
           utm_packet p = packets[pending[0]];
           longint low;
           longint high;
