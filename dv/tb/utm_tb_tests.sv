@@ -2859,41 +2859,48 @@ package utm_test_pkg;
   // none comes there and report the offsets that the design's start and end
   // of the walk leave.
   class utm_map_walk_offsets_test;
-    // Walk reads swept across the pops of queue q. The MAC takes a 64-byte
-    // packet every seven cycles, so the pops follow the wire. The egress side
-    // of a COMMIT holds the scheduler for a few cycles, so the walk is kept away
-    // from it: a 1,024-byte packet of a paused class is being written when the
-    // COMMIT comes, and the walk waits for its link. Each round starts that
-    // packet one cycle later, so the read lands at every phase of the pops.
-    // A pop that falls in the hold is taken at its end and the next ones catch
-    // up, so in those rounds the pops follow the COMMIT instead of the step and
-    // one phase is lost. We call the COMMIT 11 cycles after the packet's first
-    // beat, which puts the lost phase on offset 1 for queue 9 and 6 for queue 0,
-    // where no check needs it.
+    // Walk reads swept across the pops of queue q. The MAC paces the pops, so
+    // they follow the wire. A 1,024-byte packet of a paused class is being
+    // written when the COMMIT comes, and the walk waits for its link.
+    //
+    // The egress fields apply when admission's check passes, the cycle before
+    // the walk reads queue 0, and in this design the scheduler then makes no
+    // pop for four cycles. A pop that falls in that hold is taken at its end
+    // and the next one follows it by a whole packet time, so at a single pace
+    // the rounds lock onto a few offsets whatever the start. We therefore step
+    // the start of the packet cycle by cycle over every phase of four paces,
+    // one 64-byte packet every 7 to 10 cycles, and the pop after the hold
+    // lands on a different offset at each pace.
+    //
     // Each round starts from reset, so a round that goes wrong leaves the
     // others intact.
-    static task walk_near_pops(utm_env env, int q, int away, int rounds);
+    static task walk_near_pops(utm_env env, int q, int away);
       localparam int BlockQueue = 32;
+      localparam int FastestPace = 7;
+      localparam int SlowestPace = 10;
       int home = env.shadow.queue_class[q];
       clear_walk_offsets();
-      for (int i = 0; i < rounds && error_count < error_limit; i++) begin
-        utm_packet block;
-        env.reset();
-        env.mac.set_rate(12 << 16);
-        pause_all(env);
-        for (int j = 0; j < 32; j++) void'(env.packet(q, MinLenBytes));
-        settle(env, 100);
-        env.pause.value = ~8'((1 << home) | (1 << away));
-        env.cycles(20 + i);
-        block = env.packet(BlockQueue, 8 * CellBytes);
-        lead_by(env, block, 11);
-        move_queue(env, q, away);
-        if (walk_read_cycle[q] <= block.t_last)
-          fail($sformatf("the walk read queue %0d before %s was written", q, block.describe()));
-        resume_all(env);
-        env.wait_drained();
-        check_delivery(env);
-        env.check_registers();
+      for (int pace = FastestPace; pace <= SlowestPace; pace++) begin
+        longint rate = (longint'(MinLenBytes + env.mac.overhead) << 16) / pace;
+        for (int i = 0; i < pace && error_count < error_limit; i++) begin
+          utm_packet block;
+          env.reset();
+          env.mac.set_rate(rate);
+          pause_all(env);
+          for (int j = 0; j < 32; j++) void'(env.packet(q, MinLenBytes));
+          settle(env, 100);
+          env.pause.value = ~8'((1 << home) | (1 << away));
+          env.cycles(20 + i);
+          block = env.packet(BlockQueue, 8 * CellBytes);
+          lead_by(env, block, 11);
+          move_queue(env, q, away);
+          if (walk_read_cycle[q] <= block.t_last)
+            fail($sformatf("the walk read queue %0d before %s was written", q, block.describe()));
+          resume_all(env);
+          env.wait_drained();
+          check_delivery(env);
+          env.check_registers();
+        end
       end
       env.mac.set_rate(0);
     endtask
@@ -2995,9 +3002,9 @@ package utm_test_pkg;
     static task run(utm_env env);
       env.watchdog = 3_000_000;
       env.apb.idle_max = 0;
-      walk_near_pops(env, 9, 3, 16);
+      walk_near_pops(env, 9, 3);
       check_offsets(WalkNearPop, "pops of queue 9", '{0, 1}, 1);
-      walk_near_pops(env, 0, 2, 16);
+      walk_near_pops(env, 0, 2);
       check_offsets(WalkNearPop, "pops of queue 0", '{0, 1}, 1);
       walk_near_links(env, 0, 1, 16);
       check_offsets(WalkNearLink, "links of queue 0", '{-2, -1, 0}, 0);
