@@ -575,6 +575,264 @@ package utm_test_pkg;
     endtask
   endclass
 
+  // Audio arrivals stepped across a stream of jumbo packets at one port rate,
+  // once with the port shaper at that rate and a burst of zero and once with
+  // the shaper off and only the MAC taking that rate. The phase of an arrival
+  // is the cycle of its last beat less the cycle in which the jumbo ahead of
+  // it left with its last beat. Each phase within Window of that cycle is
+  // taken, and the rest of one period every Step cycles.
+  //
+  // Only one audio packet is in the block at a time, so each one reaches an
+  // empty audio queue. Every audio packet is 64 bytes, so the phase of its
+  // last beat is the only thing that changes from one sample to the next. The
+  // lower classes hold two jumbos a queue, and the queue of each jumbo that
+  // has started to leave gets a new one once the audio packet shows, or right
+  // behind its last beat where the next one could otherwise meet the new
+  // jumbos on the ingress.
+  class utm_audio_latency_sweep_test;
+    localparam int Window = 64;
+    localparam int Step = 32;
+    localparam int RefillCycles = 700;
+    localparam int Retries = 3;
+
+    utm_env env;
+    utm_packet jumbos[$];
+    utm_packet gone[$];
+    longint period;
+    int end_skew;
+    int push_delay = 1;
+    longint worst;
+    int worst_phase;
+    int samples;
+    bit reached[int];
+
+    // The first jumbo to show at the egress after cycle t. Those that showed
+    // earlier are moved to the jumbos that left.
+    task next_jumbo(longint t, output utm_packet jumbo);
+      jumbo = null;
+      while (jumbo == null && error_count < error_limit) begin
+        utm_packet waiting[$];
+        foreach (jumbos[i]) begin
+          if (!jumbos[i].seen) waiting.push_back(jumbos[i]);
+          else if (jumbos[i].t_present <= t) gone.push_back(jumbos[i]);
+          else jumbo = jumbos[i];
+        end
+        jumbos = waiting;
+        if (jumbo == null) env.cycles(1);
+      end
+    endtask
+
+    // Cycle in which the MAC will take the last beat of the jumbo ahead,
+    // found by running a copy of its wire forward from the end of this cycle.
+    // The design holds TVALID from the first beat to the last, so only the
+    // wire decides when each beat goes.
+    task end_of(utm_packet ahead, output longint last_beat);
+      longint segments[$];
+      bit gaps[$];
+      longint data;
+      int left;
+      bit ready;
+      @(negedge env.mac.vif.clk);
+      segments = env.mac.segment_bytes;
+      gaps = env.mac.segment_gap;
+      data = env.mac.queued_data;
+      left = ahead.beats - ((env.mac.current == ahead) ? env.mac.keeps.size() : 0);
+      ready = env.mac.vif.tready === 1'b1;
+      last_beat = cycle - 1 + end_skew;
+      while (left > 0) begin
+        longint budget = env.mac.rate;
+        last_beat++;
+        if (ready) begin
+          int bytes = (left == 1) ? ahead.length - (ahead.beats - 1) * BeatBytes : BeatBytes;
+          segments.push_back(longint'(bytes) << 16);
+          gaps.push_back(0);
+          data += longint'(bytes) << 16;
+          left--;
+        end
+        while (budget > 0 && segments.size() > 0) begin
+          longint take = min2(budget, segments[0]);
+          segments[0] -= take;
+          budget -= take;
+          if (!gaps[0]) data -= take;
+          if (segments[0] == 0) begin
+            void'(segments.pop_front());
+            void'(gaps.pop_front());
+          end
+        end
+        ready = data + (longint'(BeatBytes) << 16) <= (longint'(env.mac.buffer_bytes) << 16);
+      end
+    endtask
+
+    // A new jumbo for the queue of every one that left
+    function void refill();
+      foreach (gone[i]) jumbos.push_back(env.packet(gone[i].queue, MaxLenBytes));
+      gone.delete();
+    endfunction
+
+    // One audio packet whose last beat is aimed at the given phase behind the
+    // next jumbo to start after cycle t. A phase that can no longer be aimed
+    // at takes the jumbo after. The audio packet is returned once it shows.
+    task measure(int phase, longint t, longint limit, output utm_packet audio);
+      utm_packet ahead;
+      int beats = beats_of_length(MinLenBytes);
+      longint last_beat;
+      longint push;
+      longint pushed;
+      bit clear;
+      bit behind;
+      audio = null;
+      forever begin
+        next_jumbo(t, ahead);
+        if (ahead == null) return;
+        gone.push_back(ahead);
+        end_of(ahead, last_beat);
+        push = last_beat + phase - (beats - 1) - push_delay;
+        if (push > cycle) break;
+        refill();
+        t = ahead.t_present;
+      end
+
+      behind = push - cycle < RefillCycles * gone.size();
+      while (cycle < push) env.cycles(1);
+      pushed = cycle;
+      clear  = env.ingress.idle();
+      audio  = env.packet(AudioQueue + samples % 8, MinLenBytes);
+      while (!audio.finished && error_count < error_limit) env.cycles(1);
+      if (behind) refill();
+      while (!audio.seen && error_count < error_limit) env.cycles(1);
+      refill();
+      if (!audio.seen) return;
+
+      // The jumbo ahead has left once the audio packet shows
+      if (clear) push_delay = int'(audio.t_last - pushed) - (beats - 1);
+      if (debug)
+        note($sformatf(
+             "audio aimed at phase %0d behind %s ends at %0d, %0d cycles after the jumbo's first beat",
+             phase,
+             ahead.describe(),
+             audio.t_last - ahead.t_out_last,
+             audio.t_last - ahead.t_present
+             ));
+      phase = int'(audio.t_last - ahead.t_out_last);
+      if (phase >= -Window && phase <= Window) reached[phase] = 1;
+      samples++;
+      if (audio.t_present - audio.t_last > worst) begin
+        worst = audio.t_present - audio.t_last;
+        worst_phase = phase;
+      end
+      if (audio.t_present - audio.t_last > limit)
+        fail($sformatf(
+             "%s, %0d cycles from the last beat of %s, waited %0d cycles, over the target of %0d",
+             audio.describe(),
+             phase,
+             ahead.describe(),
+             audio.t_present - audio.t_last,
+             limit
+             ));
+    endtask
+
+    static task sweep(utm_env env, string setting, int rate, bit shaped);
+      utm_audio_latency_sweep_test test = new();
+      utm_config cfg;
+      utm_packet first;
+      utm_packet second;
+      utm_packet audio;
+      longint predicted;
+      longint after;
+      longint serial = (longint'(MaxLenBytes) << 16) / rate;
+      longint limit = serial + 100;
+      int phases[$];
+      string missing;
+      test.env = env;
+      env.reset();
+      resume_all(env);
+      cfg = env.shadow.copy();
+      cfg.port_shaped = shaped;
+      if (shaped) begin
+        cfg.port_rate  = rate;
+        cfg.port_burst = 0;
+      end
+      cfg.lookahead = 4;
+      env.configure(cfg);
+      env.mac.set_rate(rate);
+      for (int q = 0; q < 40; q += 9) begin
+        test.jumbos.push_back(env.packet(q, MaxLenBytes));
+        test.jumbos.push_back(env.packet(q, MaxLenBytes));
+      end
+
+      // Period of the stream, and the copy of the wire against the cycle
+      // numbers of the egress
+      test.next_jumbo(0, first);
+      test.next_jumbo(first.t_present, second);
+      if (first == null || second == null) return;
+      test.gone.push_back(first);
+      test.gone.push_back(second);
+      test.refill();
+      test.end_of(second, predicted);
+      while (!second.done && error_count < error_limit) env.cycles(1);
+      test.period   = second.t_out_last - first.t_out_last;
+      test.end_skew = int'(second.t_out_last - predicted);
+
+      // One period of phases, every one near the jumbo's last beat
+      for (int phase = Window - int'(test.period) + 1; phase < -Window; phase += Step)
+        phases.push_back(phase);
+      for (int phase = -Window; phase <= Window; phase++) phases.push_back(phase);
+      after = second.t_present;
+      foreach (phases[i]) begin
+        test.measure(phases[i], after, limit, audio);
+        if (audio == null || !audio.seen) return;
+        after = audio.t_present;
+      end
+
+      // Phases that the aim missed by a cycle
+      for (int round = 0; round < Retries; round++) begin
+        for (int phase = -Window; phase <= Window; phase++) begin
+          if (test.reached.exists(phase)) continue;
+          test.measure(phase, after, limit, audio);
+          if (audio == null || !audio.seen) return;
+          after = audio.t_present;
+        end
+      end
+      missing = "";
+      for (int phase = -Window; phase <= Window; phase++)
+        if (!test.reached.exists(phase)) missing = {missing, $sformatf(" %0d", phase)};
+      if (missing != "") fail($sformatf("%s: no audio packet ended at phases%s", setting, missing));
+
+      note($sformatf(
+           "%s: %0d audio packets, jumbo period %0d cycles, phases %0d to %0d, wire copy %0d cycles off",
+           setting,
+           test.samples,
+           test.period,
+           phases[0],
+           Window,
+           test.end_skew
+           ));
+      note($sformatf(
+           "audio latency %s: worst %0d cycles, target %0d, margin %0d, at phase %0d",
+           setting,
+           test.worst,
+           limit,
+           limit - test.worst,
+           test.worst_phase
+           ));
+      pause_all(env);
+      env.mac.set_rate(0);
+      env.wait_blocked();
+      settle(env);
+      env.check_registers(0);
+    endtask
+
+    // A sample takes at most two jumbo periods, and the phases near the last
+    // beat are allowed to be taken twice
+    static task run(utm_env env, int rate);
+      longint serial = (longint'(MaxLenBytes) << 16) / rate;
+      longint budget = serial / Step + 2 * (2 * Window + 1);
+      env.watchdog = cycle + 2 * 2 * budget * (serial + 200);
+      sweep(env, "with the port shaper at the port rate", rate, 1);
+      sweep(env, "with the port shaper off", rate, 0);
+    endtask
+  endclass
+
   // Walk reads near queue operations and admission answers, counted by the
   // bound monitor utm_tb_walk_cover. An offset is the cycle in which the walk
   // read the queue minus the cycle in which the queue manager took the
@@ -2706,6 +2964,7 @@ package utm_test_pkg;
       "audio_latency_2g5",
       "audio_latency_10g",
       "audio_latency_10g_unshaped",
+      "audio_latency_sweep_10g",
       "video_storm",
       "utilization_10g",
       "dwrr_shares",
@@ -2772,6 +3031,7 @@ package utm_test_pkg;
       "audio_latency_2g5": utm_audio_latency_test::run(env, Rate2G5, 2, 8);
       "audio_latency_10g": utm_audio_latency_test::run(env, Rate10G, 4, 16);
       "audio_latency_10g_unshaped": utm_audio_latency_test::run(env, Rate10G, 4, 16, 0);
+      "audio_latency_sweep_10g": utm_audio_latency_sweep_test::run(env, Rate10G);
       "video_storm": utm_video_storm_test::run(env);
       "utilization_10g": utm_utilization_test::run(env);
       "dwrr_shares": utm_dwrr_shares_test::run(env);
