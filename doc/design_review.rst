@@ -42,8 +42,8 @@ the test list, and a run is named by its make target.
    3     A map commit's walk and a packet linking into a     serious   The walk starts only when nothing admitted is still    top_map_rewrite, top_xoff_map_commit
          remapped queue both move that packet's cells, so              being written and no run is active, and it moves a
          one class counter underflows.                                 queue's cells in the cycle it switches the queue.
-   4     The next packet is chosen at the last read of the   serious   Dequeue asks when the unsent beats fall to a per-port  top_audio_latency_100m, _2g5, _10g
-         current one, so audio waits for the output FIFO               lookahead register.
+   4     The next packet is chosen at the last read of the   serious   Dequeue asks when the unsent beats fall to a per-port  top_audio_latency_100m, _2g5, _10g,
+         current one, so audio waits for the output FIFO               lookahead register.                                    top_audio_latency_sweep_10g
          and a jumbo, over the latency target.
    5     A blanket hold on lower-class pops during pushout   serious   The hold is replaced by the pop slack of finding 1,    top_video_storm_share
          starves a backlogged class in a video storm.                  and a refused pop keeps its deficits.

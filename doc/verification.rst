@@ -328,6 +328,12 @@ under their own names.
                                 shaper at the port rate, burst 0                            9,216 bytes plus 100 cycles
    audio_latency_10g_unshaped   The same at 10 Gb/s with the port shaper off and the MAC    latency under serialization of
                                 taking 10 Gb/s, the port settings of utilization_10g        9,216 bytes plus 100 cycles
+   audio_latency_sweep_10g      Audio into an empty queue behind jumbo packets at 10 Gb/s,  latency under serialization of
+                                its last beat stepped over one jumbo period, every cycle    9,216 bytes plus 100 cycles at
+                                within 64 of the last beat of the jumbo ahead and every 32  every step, every phase within
+                                cycles elsewhere, once with the port settings of            64 cycles reached
+                                audio_latency_10g and once with those of
+                                audio_latency_10g_unshaped
    video_storm                  300 64-byte video packets back to back, each evicting one   four cycles per arrival, the
                                 64-byte packet, then storms of 150 and 75 arrivals that     other two storms reported
                                 evict two and four packets each
@@ -542,7 +548,7 @@ runs build the same testbench at the formal size.
    2        pushout_tail_arriving, one_packet_queues
    3        map_rewrite, xoff_map_commit (links and pops run during the walks)
    4        audio_latency_100m, audio_latency_2g5, audio_latency_10g,
-            audio_latency_10g_unshaped
+            audio_latency_10g_unshaped, audio_latency_sweep_10g (every phase at 10 Gb/s)
    5        video_storm_share
    6        pool_overclaim (all three cases), registers, overclaim
    7        pushout_release_discard (the discard ends just before the run's arrival)
@@ -595,6 +601,8 @@ larger figure.
    audio_latency_2g5           worst 9,429 cycles                  13,371 cycles
    audio_latency_10g           worst 2,877 cycles                  3,417 cycles
    audio_latency_10g_unshaped  worst 2,761 cycles                  3,417 cycles
+   audio_latency_sweep_10g     worst 3,338 cycles with the port    3,417 cycles
+                               shaper and 3,357 without it
    audio_behind_control_100m   worst 331,879 cycles                331,957 cycles
    audio_behind_jumbo_100m     worst 331,879 cycles                331,957 cycles
    audio_no_drop_100m          no drop, peak 639 of 832 cells      no drop
@@ -627,8 +635,13 @@ Verilator, against its limit of 64. The rows of the two link tests and of
 both simulators, with the larger figure where they differ. The row of
 ``audio_latency_10g_unshaped`` comes from
 ``make test TESTS="top_audio_latency_10g_unshaped top_audio_latency_10g"`` on
-both simulators, which gave ``audio_latency_10g`` its figure above again. No top-level test is listed as
-a known failure. An earlier state of the design failed ``video_storm_share``, where
+both simulators, which gave ``audio_latency_10g`` its figure above again. The row of
+``audio_latency_sweep_10g`` comes from ``make test TESTS="top_audio_latency_sweep_10g
+top_audio_latency_10g top_audio_latency_10g_unshaped top_audio_latency_2g5 top_smoke
+top_map_walk_offsets"`` on both simulators, which gave the other three ``audio_latency``
+rows at 10 Gb/s and 2.5 Gb/s their figures above again. Its worst waits came 8 cycles
+after the last beat of the jumbo ahead with the port shaper and 31 cycles before it
+without. No top-level test is listed as a known failure. An earlier state of the design failed ``video_storm_share``, where
 classes 1 and 2 sent two packets in the storm although their pops fit the pop
 slack, and the test now guards that case.
 
@@ -697,8 +710,10 @@ Limits
 * The ``audio_latency_<rate>`` tests and ``audio_latency_10g_unshaped`` send
   their audio packets (two, eight or 16) at random points of the jumbo stream,
   so each figure is the worst of those arrivals and not of every phase of a
-  jumbo. Only the two ``audio_behind`` tests search for the worst phase, and
-  only at 100 Mb/s.
+  jumbo. ``audio_latency_sweep_10g`` steps the arrival over a whole jumbo
+  period at 10 Gb/s, one cycle at a time only within 64 cycles of the last
+  beat of the jumbo ahead, and the two ``audio_behind`` tests search for the
+  worst phase at 100 Mb/s. No test steps the phase at 2.5 Gb/s.
 * The Clock and reset section of the specification lets ``s_axis_tready`` be
   low in the first cycle after a reset. The design raises it in the second
   cycle, so the first beat is taken one cycle later than the port allows. The
