@@ -668,7 +668,6 @@ module utm_admit
     end
   end
 
-  assign cfg.ing_taken   = rebase;
   assign cfg.ing_refused = (state == Verdict) && !commit_fits;
   assign cfg.ing_applied = state == Settle;
 

@@ -6,7 +6,6 @@ interface utm_cfg_if;
   class_t shadow_map[NumQueues];
   class_pool_cfg_t shadow_pool[NumClasses];
   logic ing_pending;
-  logic ing_taken;
   logic ing_refused;
   logic ing_applied;
 
@@ -19,14 +18,11 @@ interface utm_cfg_if;
 
   modport regs(
       output shadow_map, shadow_pool, ing_pending,
-      input ing_taken, ing_refused, ing_applied,
+      input ing_refused, ing_applied,
       output class_sched, queue_quantum, port, egr_pending,
       input egr_apply
   );
-  modport admit(
-      input shadow_map, shadow_pool, ing_pending,
-      output ing_taken, ing_refused, ing_applied
-  );
+  modport admit(input shadow_map, shadow_pool, ing_pending, output ing_refused, ing_applied);
   modport sched(input class_sched, queue_quantum, port, egr_pending, output egr_apply);
   modport deq(input port);
 endinterface

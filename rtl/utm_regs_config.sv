@@ -244,8 +244,9 @@ module utm_regs_config
   assign commit_accept = commit && !over;
   assign commit_refused = (commit && over) || cfg.ing_refused;
 
-  // Pending flags. The egress side waits for admission to take the COMMIT, so
-  // a COMMIT that admission refuses applies nothing on either side.
+  // Pending flags. The egress side waits until admission has walked the map,
+  // so a COMMIT that admission refuses applies nothing on either side, and the
+  // scheduler's apply never holds pops while the walk reads the first queues.
   assign egr_load = cfg.egr_apply && egr_pending;
 
   always_ff @(posedge clk) begin
@@ -254,7 +255,7 @@ module utm_regs_config
       egr_pending <= 1'b0;
     end else begin
       ing_pending <= commit_accept || (ing_pending && !cfg.ing_applied && !cfg.ing_refused);
-      egr_pending <= cfg.ing_taken || (egr_pending && !cfg.egr_apply);
+      egr_pending <= cfg.ing_applied || (egr_pending && !cfg.egr_apply);
     end
   end
 

@@ -74,7 +74,6 @@ module utm_env_admit
   assign po.decide = 1'b0;
   assign po.start = 1'b0;
   assign po.deficit = '0;
-  assign cfg.ing_taken = 1'b0;
   assign cfg.ing_refused = 1'b0;
   assign cfg.ing_applied = 1'b0;
   assign stat.adm_drop = 1'b0;

@@ -455,7 +455,7 @@ bind utm_admit utm_admit_sva u_admit_sva (
     .pool           (pool),
     .room           (room),
     .ing_pending    (cfg.ing_pending),
-    .ing_taken      (cfg.ing_taken),
+    .ing_taken      (rebase),
     .ing_refused    (cfg.ing_refused),
     .ing_applied    (cfg.ing_applied),
     .shadow_pool    (cfg.shadow_pool),

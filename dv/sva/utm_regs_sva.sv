@@ -21,7 +21,6 @@ module utm_regs_sva
     input logic [31:0] class_mismatch,
 
     input logic            ing_pending,
-    input logic            ing_taken,
     input logic            ing_refused,
     input logic            ing_applied,
     input logic            egr_pending,
@@ -84,10 +83,10 @@ module utm_regs_sva
   ));
 
   a_ing_strobes_pending :
-  assert property (disable iff (!rst_n) ing_taken || ing_refused || ing_applied |-> ing_pending);
+  assert property (disable iff (!rst_n) ing_refused || ing_applied |-> ing_pending);
 
   a_egr_pending_rises :
-  assert property (disable iff (!rst_n) !egr_pending ##1 egr_pending |-> $past(ing_taken));
+  assert property (disable iff (!rst_n) !egr_pending ##1 egr_pending |-> $past(ing_applied));
 
   a_ing_refusal_flagged :
   assert property (disable iff (!rst_n) ing_refused |=> error[CommitRefusedBit]);
@@ -117,7 +116,6 @@ bind utm_regs utm_regs_sva u_regs_sva (
     .length_errors (length_errors),
     .class_mismatch(class_mismatch),
     .ing_pending   (cfg.ing_pending),
-    .ing_taken     (cfg.ing_taken),
     .ing_refused   (cfg.ing_refused),
     .ing_applied   (cfg.ing_applied),
     .egr_pending   (cfg.egr_pending),
