@@ -782,8 +782,8 @@ module tb;
   function automatic void check_verdict();
     int least;
     int most;
-    if (!cfg.ing_taken && !cfg.ing_refused) return;
-    if (cfg.ing_taken && cfg.ing_refused) fail("commit taken and refused in one cycle");
+    if (!u_admit.rebase && !cfg.ing_refused) return;
+    if (u_admit.rebase && cfg.ing_refused) fail("commit taken and refused in one cycle");
     if (!commit_open || commit_taken || commit_refused) begin
       fail("verdict strobe with no commit waiting for its check");
       return;

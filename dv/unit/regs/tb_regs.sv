@@ -409,15 +409,7 @@ module tb_regs;
   endtask
 
   // Strobes of admission and the scheduler, one cycle each from a falling
-  // edge. The egress side becomes pending only once admission's check passes.
-  task automatic strobe_taken();
-    @(negedge clk);
-    cfg.ing_taken = 1'b1;
-    @(negedge clk);
-    cfg.ing_taken = 1'b0;
-    egr_pending_model = 1'b1;
-  endtask
-
+  // edge. The egress side becomes pending only once admission has walked the map.
   task automatic strobe_refused();
     @(negedge clk);
     cfg.ing_refused = 1'b1;
@@ -436,7 +428,7 @@ module tb_regs;
     cfg.egr_apply = 1'b0;
     ing_pending_model = 1'b0;
     if (egress && egr_pending_model) apply_egress_model();
-    if (egress) egr_pending_model = 1'b0;
+    egr_pending_model = 1'b1;
   endtask
 
   task automatic strobe_egress();
@@ -675,11 +667,12 @@ module tb_regs;
     expect_status("COMMIT of a full buffer");
     expect_reg(ErrorAddr, 32'(error_model), "no refusal at the buffer size");
     strobe_egress();
-    check_cfg_outputs("apply strobe before the check");
-    expect_status("apply strobe before the check");
-    strobe_taken();
-    expect_status("check passed");
+    check_cfg_outputs("apply strobe before the walk's end");
+    expect_status("apply strobe before the walk's end");
     strobe_applied(1'b1);
+    check_cfg_outputs("apply strobe with the walk's end");
+    expect_status("walk ended");
+    strobe_egress();
     check_cfg_outputs("applied");
     expect_status("applied");
 
@@ -710,8 +703,8 @@ module tb_regs;
     error_model[ErrorCommitRefused] = 1'b0;
     write_reg(class_addr(0, 'h00), class_reset(0, 'h00));
     write_reg(class_addr(0, 'h08), class_reset(0, 'h08));
-    strobe_taken();
-    strobe_applied(1'b1);
+    strobe_applied();
+    strobe_egress();
     expect_status("lossy headroom applied");
 
     // Ingress first, then egress, with a merged COMMIT
@@ -726,8 +719,6 @@ module tb_regs;
     commit();
     commit();
     expect_status("merged COMMIT");
-    strobe_taken();
-    expect_status("merged COMMIT checked");
     strobe_applied();
     expect_status("ingress applied");
     check_cfg_outputs("ingress applied");
@@ -768,8 +759,8 @@ module tb_regs;
       if (regs[i].access == ReadWrite) write_reg(regs[i].addr, regs[i].reset);
     end
     commit();
-    strobe_taken();
-    strobe_applied(1'b1);
+    strobe_applied();
+    strobe_egress();
     expect_status("reset profile applied");
     check_cfg_outputs("reset profile applied");
   endtask
@@ -824,12 +815,12 @@ module tb_regs;
     cfg.ing_refused = 1'b0;
     cfg.ing_applied = 1'b0;
     if (refuse) error_model[ErrorCommitRefused] = 1'b1;
+    else egr_pending_model = 1'b1;
     expect_status($sformatf("COMMIT in the cycle of %s", refuse ? "a refusal" : "a walk's end"));
     expect_reg(ErrorAddr, 32'(error_model), "COMMIT in the cycle that ends a pending one");
-    strobe_taken();
-    strobe_egress();
-    check_cfg_outputs("the next COMMIT checked and applied");
     strobe_applied();
+    strobe_egress();
+    check_cfg_outputs("the next COMMIT applied");
     expect_status("the next COMMIT applied");
     write_reg(ErrorAddr, 32'h1 << ErrorCommitRefused);
     error_model[ErrorCommitRefused] = 1'b0;
@@ -1380,7 +1371,6 @@ module tb_regs;
   endtask
 
   initial begin
-    cfg.ing_taken = 1'b0;
     cfg.ing_refused = 1'b0;
     cfg.ing_applied = 1'b0;
     cfg.egr_apply = 1'b0;
