@@ -165,8 +165,8 @@ the test list, and a run is named by its make target.
          zero after the walk and an audio arrival inside R             the counters of that cycle.
          + H fails the backstop with no error bit.
    L2    A COMMIT whose ingress side is refused has its      serious   A refused COMMIT applies nothing on either side. The   top_lossless_promise (a refused COMMIT with a class shaper
-         egress side applied at once, so a role swap leaves            egress fields wait for admission's verdict and apply   in it holds nothing back), regs_unit, top_commit_status
-         audio lossless but no longer strict behind video.             only after it passes.
+         egress side applied at once, so a role swap leaves            egress fields wait until admission has taken the       in it holds nothing back), regs_unit, top_commit_status
+         audio lossless but no longer strict behind video.             COMMIT and walked the map.
    L3    The room rule, read when F is, refuses a video      serious   Only the lossy row compares G, and only for an         top_video_storm, top_storm_egress, top_lossless_promise (the
          arrival that needs a pushout run, since G equals F            arrival inside its reserve. A pushout arrival never    room rule)
          when no lossy class is under its reserve.                     compares it, and s <= F after its run gives n <= G.

@@ -572,11 +572,11 @@ keeps the class it was charged to until it is released. A moved queue keeps
 its deficit. The first arrival after the walk is decided with the new values.
 
 The egress fields (class strict, shaped and early bits, quanta, rates, bursts,
-port control) wait for the admission check. Once it has passed, they are
-applied before the next scheduling decision, at once if none is in progress.
-STATUS.INGRESS_PENDING is set from the COMMIT until the walk ends or the check
-fails, and STATUS.EGRESS_PENDING from the pass of the check until the egress
-fields are applied.
+port control) wait until admission has checked the COMMIT and walked the map.
+Once the walk has ended, they are applied before the next scheduling decision,
+at once if none is in progress. STATUS.INGRESS_PENDING is set from the COMMIT
+until the walk ends or the check fails, and STATUS.EGRESS_PENDING from the end
+of the walk until the egress fields are applied.
 
 The admission check keeps ``G`` at zero or more (see Classes and pools), and
 because it counts the cells in use it can refuse a COMMIT whose reserves and
