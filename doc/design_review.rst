@@ -24,7 +24,9 @@ pop slack (Q1) was read the same way before its RTL. No fault was shown in
 it, but the reading found F1, a fault of the tree before it, and the gaps G1
 to G5. The change that keeps room beside the lossless pools for every lossy
 arrival, and checks a COMMIT against the cells in use before applying it, was
-read the same way before its RTL and added L1 to L6. The table keeps each case, the fix that went into the plan and the
+read the same way before its RTL and added L1 to L6. The amendment that applies
+a COMMIT's egress fields after the walk rather than at the check was read the
+same way after its RTL had been written, and added L7 and L8. The table keeps each case, the fix that went into the plan and the
 specification, and the test or run that covers it. Test names are those of
 the test list, and a run is named by its make target.
 
@@ -182,4 +184,13 @@ the test list, and a run is named by its make target.
          so it can refuse a COMMIT that would have fitted,
          and under a load that refills the shared space a
          retried raise of a lossless pool is refused again.
+   L7    A COMMIT that moves an audio queue into class 4     serious   The Configuration section tells software to commit     not covered by a test
+         and makes class 4 strict schedules the moved queue            the egress fields of a class that gains queues before
+         as a class that is not strict until the walk ends,            the map, and those of a class that loses queues after
+         so a jumbo of video can be chosen ahead of it.                it. The design is unchanged.
+   L8    The Scheduling decision row counts neither the      minor     None. It is listed in the known issues of the README.  not covered by a test
+         cycles in which the scheduler applies the egress
+         fields and decides nothing nor the walk's wait of
+         up to three cycles for a pop of the queue it
+         reads.
    ====  ==================================================  ========  =====================================================  ============================================================

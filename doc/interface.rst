@@ -578,6 +578,15 @@ at once if none is in progress. STATUS.INGRESS_PENDING is set from the COMMIT
 until the walk ends or the check fails, and STATUS.EGRESS_PENDING from the end
 of the walk until the egress fields are applied.
 
+During the walk a queue that has moved is scheduled with the old egress fields
+of its new class. So a COMMIT that moves queues between classes should leave
+the egress fields of those classes alone. Software changes the egress fields
+of a class that gains queues in an earlier COMMIT, and those of a class that
+loses queues in a later one. For example, to move an audio queue into class 4
+and make class 4 strict, software first commits the strict bit and then the
+map. In one COMMIT the audio queue would be scheduled as a class that is not
+strict for up to about 70 cycles.
+
 The admission check keeps ``G`` at zero or more (see Classes and pools), and
 because it counts the cells in use it can refuse a COMMIT whose reserves and
 headrooms fit in the buffer. For example, at the full size, while lossy classes
