@@ -303,10 +303,10 @@ module utm_formal_props
                       ((u_qmgr.stage_valid && u_qmgr.stage_unlink) || unlink.done)) &&
         (u_pushout.staging == (u_qmgr.stage_valid && u_qmgr.stage_unlink)) &&
         !(u_qmgr.stage_valid && u_qmgr.stage_unlink && unlink.done) &&
-        (!u_pushout.staging || (u_admit.state == 3'd2) || (u_admit.state == 3'd3)) &&
-        (!(u_pushout.outstanding && !u_pushout.staging) || (u_admit.state == 3'd0) ||
-         (u_admit.state == 3'd3)) &&
-        (!u_pushout.decided || (u_admit.state == 3'd2) || (u_admit.state == 3'd3)) &&
+        (!u_pushout.staging || (u_admit.state == 4'd2) || (u_admit.state == 4'd3)) &&
+        (!(u_pushout.outstanding && !u_pushout.staging) || (u_admit.state == 4'd0) ||
+         (u_admit.state == 4'd3)) &&
+        (!u_pushout.decided || (u_admit.state == 4'd2) || (u_admit.state == 4'd3)) &&
         (!(unlink.done && unlink.accepted) || u_pushout.run) &&
         (!(u_qmgr.stage_valid && u_qmgr.stage_unlink && unlink.confirm) || u_pushout.run ||
          po.start);
@@ -323,13 +323,13 @@ module utm_formal_props
     // walk guarded in the cycle before, which was the step before this one, the
     // guard cycle ahead of the first step, or the last step ahead of the settle
     // cycle
-    guarded_queue = (u_admit.state == 3'd7) ? queue_t'(NumQueues - 1) :
+    guarded_queue = (u_admit.state == 4'd7) ? queue_t'(NumQueues - 1) :
         ((u_admit.walk_queue == '0) ? '0 : u_admit.walk_queue - 1'b1);
-    stand_ins_ok[11] = (!u_admit.walk_apply || ((u_admit.state == 3'd6) &&
+    stand_ins_ok[11] = (!u_admit.walk_apply || ((u_admit.state == 4'd6) &&
                                                 (u_admit.walk_queue != '0)) ||
-                        (u_admit.state == 3'd7)) &&
+                        (u_admit.state == 4'd7)) &&
         !(u_qmgr.stage_valid && !u_qmgr.stage_unlink &&
-          ((u_admit.state == 3'd6) || (u_admit.state == 3'd7)) &&
+          ((u_admit.state == 4'd6) || (u_admit.state == 4'd7)) &&
           ((u_qmgr.stage_queue == guarded_queue) ||
            (u_qmgr.stage_queue == queue_t'(guarded_queue + 1'b1))));
     for (int k = 0; k < NumClasses; k++) begin
@@ -359,13 +359,17 @@ module utm_formal_props
     end
   end
 
-  // Admitted packets not yet linked or discarded, and none while the map walks
+  // Admission in one of its ten states, and admitted packets not yet linked or
+  // discarded, none of them while a commit is checked or the map walks. The
+  // legal state is a term of this lemma because the counts task keeps an exact
+  // number of lemmas.
   logic writing_ok;
 
-  assign writing_ok = (u_admit.writing == count_t'(u_ingress.count) +
-                       count_t'(u_ingress.write_state != 2'd0) + count_t'(qstate.link_done)) &&
-      (!((u_admit.state == 3'd5) || (u_admit.state == 3'd6) ||
-         (u_admit.state == 3'd7)) ||
+  assign writing_ok = (u_admit.state <= 4'd9) &&
+      (u_admit.writing == count_t'(u_ingress.count) +
+       count_t'(u_ingress.write_state != 2'd0) + count_t'(qstate.link_done)) &&
+      (!((u_admit.state == 4'd5) || (u_admit.state == 4'd6) || (u_admit.state == 4'd7) ||
+         (u_admit.state == 4'd8) || (u_admit.state == 4'd9)) ||
        ((u_admit.writing == '0) && !u_ingress.waiting && !adm.req_ready));
 
   // A run's shortfall never below the arrival's shared need less the free space
@@ -392,7 +396,7 @@ module utm_formal_props
 
   always_comb begin
     decide_ok = 1'b1;
-    if (((u_admit.state == 3'd1) || (u_admit.state == 3'd3)) && u_pushout.candidate_found) begin
+    if (((u_admit.state == 4'd1) || (u_admit.state == 4'd3)) && u_pushout.candidate_found) begin
       // A refused victim's figures may come from an empty queue, and the
       // candidate taken with them is not offered.
       decide_ok = (u_pushout.outstanding && !u_pushout.staging && !u_pushout.credited &&
@@ -402,7 +406,7 @@ module utm_formal_props
            ((u_pushout.credited && (u_pushout.victim_class == u_pushout.candidate_class)) ?
             pool_t'({1'b0, u_pushout.victim_cells}) : '0));
     end
-    if (u_admit.state == 3'd1) begin
+    if (u_admit.state == 4'd1) begin
       decide_ok &= (u_admit.u_counters.apply_enable == '0) &&
           !u_admit.u_counters.total_apply_enable && (pool_t'(u_admit.need) == need_now) &&
           (pool_t'(u_admit.u_counters.free_space) == free_now) &&
@@ -421,25 +425,25 @@ module utm_formal_props
     // While a decision or run stands, nothing but the victim in flight moves
     // the class figures pushout judged it by
     if (((u_pushout.staging && u_qmgr.stage_allowed) || u_pushout.credited) &&
-        ((u_admit.state == 3'd1) || (u_admit.state == 3'd3))) begin
+        ((u_admit.state == 4'd1) || (u_admit.state == 4'd3))) begin
       decide_ok &= (pool_t'(u_pushout.excess_after) ==
                     pool_t'(u_admit.u_counters.excess[u_pushout.victim_class]) -
                     pool_t'({1'b0, u_pushout.victim_cells})) &&
           (pool_t'(u_pushout.victim_gain) ==
            max_pool('0, pool_t'(u_admit.u_counters.excess[u_pushout.victim_class])));
     end
-    if (u_admit.state == 3'd2) begin
+    if (u_admit.state == 4'd2) begin
       decide_ok &= (u_admit.u_counters.total_charge_enable == u_admit.admit_q) &&
           (!u_admit.admit_q ||
            (pool_t'({1'b0, cls.total}) + pool_t'({1'b0, u_admit.arrival_cells}) <=
             pool_t'(NumCells)));
-    end else if (u_admit.state == 3'd3) begin
+    end else if (u_admit.state == 4'd3) begin
       decide_ok &= u_admit.u_counters.total_charge_enable;
     end else begin
       decide_ok &= !u_admit.u_counters.total_charge_enable;
     end
     deficit_ok = !u_pushout.credited || (u_pushout.victim_fits == (u_pushout.deficit_after <= 0));
-    if (u_admit.state == 3'd3) begin
+    if (u_admit.state == 4'd3) begin
       deficit_ok &= (po.start ? pool_t'({1'b0, u_admit.deficit_q}) : pool_t'(u_pushout.deficit)) >=
           need_now - free_now;
       if (u_pushout.staging && u_qmgr.stage_accepted && u_qmgr.stage_unlink) begin
@@ -474,10 +478,10 @@ module utm_formal_props
     class_t old_class;
     applied = u_admit.walk_queue - 1'b1;
     old_class = cls.queue_class[applied];
-    walk_ok = (u_admit.walk_guard == ((u_admit.state == 3'd5) || (u_admit.state == 3'd6))) &&
-        ((u_admit.state == 3'd6) || (u_admit.walk_queue == '0)) &&
+    walk_ok = (u_admit.walk_guard == ((u_admit.state == 4'd5) || (u_admit.state == 4'd6))) &&
+        ((u_admit.state == 4'd6) || (u_admit.walk_queue == '0)) &&
         (u_admit.walk_select ==
-               ((u_admit.state == 3'd7) ? '0 : (NumQueues'(1) << u_admit.walk_queue)));
+               ((u_admit.state == 4'd7) ? '0 : (NumQueues'(1) << u_admit.walk_queue)));
     for (int k = 0; k < NumClasses; k++) begin
       if (!u_admit.walk_apply || (old_class == u_admit.walk_apply_class)) begin
         walk_ok &= u_admit.walk_delta[k] == '0;
@@ -507,11 +511,11 @@ module utm_formal_props
   // The request under decision is the one the packet source waits on
   logic arrival_ok;
 
-  assign deciding = (u_admit.state == 3'd1) || (u_admit.state == 3'd2) || (u_admit.state == 3'd3);
+  assign deciding = (u_admit.state == 4'd1) || (u_admit.state == 4'd2) || (u_admit.state == 4'd3);
 
   always_comb begin
     arrival_ok = (u_ingress.waiting == deciding) && !(u_ingress.requesting && u_ingress.waiting) &&
-        (!u_admit.ready || (u_admit.state == 3'd0));
+        (!u_admit.ready || (u_admit.state == 4'd0));
     if (u_ingress.waiting) begin
       arrival_ok &= (u_admit.arrival_cells == cells_of(u_ingress.request.length)) &&
           (u_admit.arrival_class == cls.queue_class[u_ingress.request.queue]);
@@ -571,21 +575,21 @@ module utm_formal_props
                             ((u_admit.u_counters.victim_enable == '0) ||
                              u_admit.u_counters.total_victim_enable) &&
                             (apply_ok == '1) &&
-                            (u_admit.u_counters.total_victim_enable == (u_admit.state == 3'd3)) &&
+                            (u_admit.u_counters.total_victim_enable == (u_admit.state == 4'd3)) &&
                             (u_admit.u_counters.charge_enable ==
                              (u_admit.u_counters.total_charge_enable ? u_admit.arrival_select : '0)) &&
                             (!(u_pushout.staging || u_pushout.credited) ||
                              po.victim_classes[u_pushout.victim_class]) &&
                             (u_admit.u_counters.victim_enable ==
-                             ((u_admit.state == 3'd3) ? u_admit.arrival_lower : '0)) &&
+                             ((u_admit.state == 4'd3) ? u_admit.arrival_lower : '0)) &&
                             ((u_admit.u_counters.charge_now | u_admit.u_counters.charge_at_end) ==
                              u_admit.u_counters.charge_enable) &&
                             ((u_admit.u_counters.apply_now | u_admit.u_counters.apply_at_end) ==
                              u_admit.u_counters.apply_enable) &&
-                            ((u_admit.u_counters.charge_now == '0) || (u_admit.state == 3'd2)) &&
-                            ((u_admit.u_counters.charge_at_end == '0) || (u_admit.state == 3'd3)) &&
-                            ((u_admit.u_counters.apply_at_end == '0) || (u_admit.state == 3'd3)) &&
-                            ((u_admit.u_counters.apply_now == '0) || (u_admit.state != 3'd3)));
+                            ((u_admit.u_counters.charge_now == '0) || (u_admit.state == 4'd2)) &&
+                            ((u_admit.u_counters.charge_at_end == '0) || (u_admit.state == 4'd3)) &&
+                            ((u_admit.u_counters.apply_at_end == '0) || (u_admit.state == 4'd3)) &&
+                            ((u_admit.u_counters.apply_now == '0) || (u_admit.state != 4'd3)));
       lemma_stand_ins :
       assert ((u_deq.count <= 2'd1) &&
                                 (3'(u_ingress.count) + 3'(u_ingress.requesting || u_ingress.waiting) <=
@@ -600,9 +604,9 @@ module utm_formal_props
       lemma_arrival : assert (arrival_ok);
       lemma_decide : assert (decide_ok);
       lemma_deficit : assert (deficit_ok);
-      lemma_run : assert ((u_pushout.run == ((u_admit.state == 3'd3) && !po.start)) &&
-                          (!po.start || (u_admit.state == 3'd3)) &&
-                          (!u_pushout.decided || (u_admit.state != 3'd1)));
+      lemma_run : assert ((u_pushout.run == ((u_admit.state == 4'd3) && !po.start)) &&
+                          (!po.start || (u_admit.state == 4'd3)) &&
+                          (!u_pushout.decided || (u_admit.state != 4'd1)));
       lemma_lists : assert (lists_ok == '1);
     end
   end
