@@ -668,14 +668,16 @@ for it from 16 cycles on, on both simulators. These offsets grew by three
 cycles with the read latency of the data buffer. The worst latency is that of
 the first waiting sample.
 
-``make coverage`` merged the 66 Verilator runs of ``make test`` in a run of
-``.ci/run`` on the final tree and measured 99.8 % of the RTL's lines (1,929 of
-1,932) and 98.3 % of its branches (696 of 708), with no exclusion. It hit all 50 cover points: the 42 bins of
-the covergroups and the eight cover properties of the bound proof checkers,
-of which ``reach_queue_bound`` is reached only by ``queue_bound``. The lines
-missed are default arms of state machines, and most of the branches missed
-are in the dequeue FIFO and in the address fields of the data buffer, whose
-conditions are constant at each size.
+``make coverage`` merged the 74 Verilator runs of ``make test`` in the
+six-core run of ``.ci/run`` and measured 99.8 % of the RTL's lines (1,987 of
+1,990) and 99.7 % of its branches (724 of 726), with no exclusion. It hit all
+52 cover points: the 44 bins of the covergroups and the eight cover properties
+of the bound proof checkers, of which ``reach_queue_bound`` is reached only by
+``queue_bound``. The three lines missed are default arms of case statements,
+in the state machines of admission and of the APB access and in the decode of
+the class registers. The two branches missed are one arm of the
+discard splice handshake in the ingress and one arm of the sign test in
+admission's ``positive_drop``.
 
 Limits
 ------
@@ -829,9 +831,9 @@ written. All other uses take signals declared outside any loop, so no
 assertion needed rewriting.
 
 The hold check sees a waiting request only while the buffer manager's splice
-queue of that source is full, and no top-level test fills one. A probe that
-counted the cycles in which a splice request was valid and not ready found none
-in any of the 35 top-level tests on the simulator. The release queue cannot
+queue of that source is full. A probe that counted the cycles in which a splice
+request was valid and not ready found none in 35 of the top-level tests, run on
+the simulator, and the others were not probed. The release queue cannot
 fill at the top level at all, because dequeue reads one beat a cycle and a
 packet has at least four beats, so releases come at least four cycles apart,
 while the buffer manager takes a waiting release within four cycles (two other
@@ -920,7 +922,7 @@ fails, times out or is left undecided fails the target unless
 ``dv/formal/known_issues.list`` names it with that outcome (see Tests,
 coverage, proofs and mutants in the README). A call of sby that outlives its
 task's own timeout by a minute is killed and fails the target in any case. The
-timeout is 1,800 seconds for every task but ``fit_counts`` (840), about twice
+timeout is 1,800 seconds for every task but ``fit_counts`` (840), well above
 the longest task on a core of its own, so that it stays a backstop on two cores.
 Each group has
 reach tasks that assert that the events its proofs are about never happen.
@@ -1048,7 +1050,7 @@ is five bits wide, and a queue that passed 31 packets would wrap it to zero
 with the flag still set. The induction therefore needs the lemma
 ``lemma_held``: the queue counts plus the two strobes equal the harness's
 count of held packets, which never exceeds 16. With it, smtbmc k-induction
-closes at depth 4 in about 11 processor seconds. It fails at depth 3, and
+closes at depth 4 in about 5 processor seconds. It fails at depth 3, and
 without the lemma the induction step (at depth 6) links a 32nd packet into a
 queue, whose count wraps to zero with the flag set. On a copy of the queue
 manager whose flag stays set after the last pop, the induction step fails and
@@ -1188,6 +1190,10 @@ new lemmas from the counterexamples of its induction step one at a time:
   walk guarded in the cycle before, and the walk moves a queue only in a step
   after the first or in the settle cycle.
 
+The lemmas on admission's state cover the two states in which it checks a
+COMMIT (Check and Verdict). There, as during the map walk, no admitted packet
+is left to link or discard and no arrival waits.
+
 Before the last of these the step found a state that no run reaches, a pop
 outcome whose class differed from the map after the walk moved its queue in
 the pop's descriptor cycle, and the task ended undecided after about 15
@@ -1203,13 +1209,11 @@ yices.
 The task is a known issue.
 
 ``fit_unfit`` checks the whole rule on the whole harness against the queue
-manager stand-in, bounded at 20 steps. That depth took 197 seconds of wall
-time on a machine with a load average of about 24, and bmc3 takes two to three
-times as long for each step as for the one before, so 21 steps would not fit
-in about five minutes. 21 steps were not tried. ``fit_reach`` reaches its
-refusal and admission only at step 25, so ``fit_unfit`` does not reach a
-refusal after a run. ``fit_keeps`` and ``fit_start`` check the same
-rule from the side of the run on the real queue manager.
+manager stand-in, bounded at 22 steps. A deeper bound was not tried.
+``fit_reach`` reaches its refusal and admission only at step 27, so
+``fit_unfit`` does not reach a refusal after a run. ``fit_keeps`` and
+``fit_start`` check the same rule from the side of the run on the real queue
+manager.
 
 Progress
 ~~~~~~~~
@@ -1255,9 +1259,9 @@ bounded task of 32 steps or fewer sees at most 30 refusals, and every wait
 within its depth is checked against its full bound. The induction of
 ``progress_queue_64`` and ``progress_queue_2048`` covers waits of any length,
 and there a wait through 31 or more refusals is not checked, which is a limit
-of those two proofs. We also tried a sum of S(q) at each refusal as wide as
-the bound, which is lifted only after 170 refusals or more. It made
-``progress_queue_64`` take 92 processor seconds instead of 35 and
+of those two proofs. We also tried a sum of S(q) at each refusal as wide as the
+bound, which is lifted only after 170 refusals or more. On the ghost of that
+time it made ``progress_queue_64`` take 92 processor seconds instead of 35 and
 ``progress_queue_2048`` 244 instead of 81, with ``progress_bound_queue`` about
 the same (679), so the count was kept.
 
@@ -1288,10 +1292,10 @@ queue's debit removed. Neither run was repeated with the present ghost.
 not looser than the formula.
 
 ``progress_bound_queue`` checks the same queue bound with the real queue
-manager and its pop slack. It is bounded at 31 steps, because bmc3 did not
-finish the 32nd step within the limit of 840 seconds that tasks had then. It
-now takes about 700 processor seconds, twice the earlier figure, although
-nothing in its cone changed but the width of the refusal count.
+manager and its pop slack. It is bounded at 31 steps, because bmc3 on
+CaDiCaL did not finish the 32nd step within the limit of 840 seconds that
+tasks had then. At 31 steps it took 394 processor seconds in the run of the
+table below.
 
 ``progress_bound_class`` checks, with audio shaped, that class 0 waits at most
 three decisions and audio at most one, to 32 steps, each plus the refusal term
@@ -1301,13 +1305,16 @@ each refused pop of the class the ghost adds one decision to its refusal term
 if the class is strict and S(c) if it is not, where S(c) is the sum of
 ``ceil(Q_j / 64)`` over the other classes that are not strict. At the formal
 size audio is the only other class and it is strict, so S(0) is zero and class
-0 gains one decision per refusal only when it is strict itself. No pop of audio is limited by a pop slack, because a slack limits only
-the classes below the arrival's. Audio regains a 64-byte decision every 256
-cycles of a wait, so class 0 is also owed one more decision for every 256
-cycles it waits, which no bounded task reaches. The class wait saturates at 63
-decisions and its cycle count at 1,023, far past the depth. The refusal term
-is summed in a width as wide as the queue bound, and a saturated cycle count
-or refusal term lifts the bound.
+0 gains one decision per refusal only when it is strict itself. Because the
+bound of class 0 counts audio as the only other class, the checker asks it only
+at the formal size, and the concurrent twin in the full-size top-level tests
+checks the audio bound alone. No pop of audio is limited by a pop slack,
+because a slack limits only the classes below the arrival's. Audio regains a
+64-byte decision every 256 cycles of a wait, so class 0 is also owed one more
+decision for every 256 cycles it waits, which no bounded task reaches. The
+class wait saturates at 63 decisions and its cycle count at 1,023, far past the
+depth. The refusal term is summed in a width as wide as the queue bound, and a
+saturated cycle count or refusal term lifts the bound.
 
 ``progress_reach_class`` shows that the depth of ``progress_bound_class``
 reaches such waits. It fails when, with audio shaped, class 0 is in a wait in
@@ -1324,19 +1331,19 @@ Proof results
 ~~~~~~~~~~~~~
 
 The table gives each task's depth, result and processor seconds from the
-``make formal`` of one run of ``.ci/run`` on the final tree, held to six cores
-(``FORMAL_JOBS=6``) while a second run held the other two cores of the
-machine. It took 846 seconds of wall time, set by ``fit_counts``, which runs
-to its limit of 840 seconds with no answer and is named in
-``dv/formal/known_issues.list``. Every other task passed or, for a reach task,
-failed at the step it must. A task that does not end on its own gets no
-processor figure.
+``make formal`` of the six-core run of ``.ci/run``, while a second run held the
+other two cores of the machine. It took 843 seconds of wall time, set by
+``fit_counts``, which runs to its limit of 840 seconds with no answer and is
+named in ``dv/formal/known_issues.list``. Every other task passed or, for a
+reach task, failed at the step it must. A task that does not end on its own
+gets no processor figure.
 
-Three tasks run on another solver of bmc3 than the default, at the same depth
-and with the same result: the cell offer and returned-cell reach tasks on
-CaDiCaL and the class bound on Glucose. Run side by side at the same load on
-the ghost cell model of the time, the earlier solvers took 126, 141 and 243
-processor seconds on them, and the new ones 68, 71 and 100. The cell tasks
+Four tasks run bmc3 on another solver than the default: the cell offer and
+returned-cell reach tasks and the queue bound on CaDiCaL, and the class bound
+on Glucose. Run side by side at the same load on the ghost cell model of the
+time, the cell offer, the returned-cell reach and the class bound took 126,
+141 and 243 processor seconds on the earlier solvers, and 68, 71 and 100 on
+the new ones, at the same depth and with the same result. The cell tasks
 became slower when the ghost cell model changed to updates of single cells
 (``cells_one_packet`` took 112 processor seconds before and 180 after, side
 by side), which the faster simulation of the model more than repays.
@@ -1347,85 +1354,85 @@ by side), which the faster simulation of the model more than repays.
    Task                  Properties                                Mode         Depth  Result              Processor
                                                                                                            seconds
    ====================  ========================================  ===========  =====  ==================  =========
-   cells_offer           An offered cell is free                   BMC          27     pass                70
-   cells_one_packet      Every used cell is in one live packet     BMC          19     pass                236
-   cells_events          Opens, chains, links, handoffs,           BMC          16     pass                251
+   cells_offer           An offered cell is free                   BMC          27     pass                28
+   cells_one_packet      Every used cell is in one live packet     BMC          19     pass                103
+   cells_events          Opens, chains, links, handoffs,           BMC          16     pass                103
                          evictions, releases and splices name
                          whole packets in the right state
-   cells_ingress         All 13 cell checks with the real ingress  BMC          16     pass                45
-   cells_reach           A link, a discard, a release and an       reach        14     reached at step 13  12
+   cells_ingress         All 13 cell checks with the real ingress  BMC          16     pass                17
+   cells_reach           A link, a discard, a release and an       reach        14     reached at step 13  5
                          eviction splice
-   cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  84
-   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                524
+   cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  34
+   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                203
                          queue, pops at the head, evictions at
                          the tail
-   order_rules           The rules of the queue manager stand-in   BMC          16     pass                245
+   order_rules           The rules of the queue manager stand-in   BMC          16     pass                88
                          on the queue manager
-   order_count           Packet count and non-empty flag of every  k-induction  none   pass                10
+   order_count           Packet count and non-empty flag of every  k-induction  none   pass                5
                          queue, on the queue manager alone, with
                          ``lemma_held``
-   order_egress          Packets leave whole, in handoff order,    BMC          24     pass                24
+   order_egress          Packets leave whole, in handoff order,    BMC          24     pass                12
                          with their TKEEP
-   order_egress_user     Queue and class on the first beat         BMC          28     pass                19
-   order_reach_queues    A pop and an eviction of a queue of two   reach        16     reached at step 15  13
+   order_egress_user     Queue and class on the first beat         BMC          28     pass                10
+   order_reach_queues    A pop and an eviction of a queue of two   reach        16     reached at step 15  6
                          packets
-   order_reach_egress    A pop of a queue of two packets and a     reach        25     reached at step 24  32
+   order_reach_egress    A pop of a queue of two packets and a     reach        25     reached at step 24  15
                          packet out
-   order_reach_count     A queue of 16 packets, on the queue       reach        31     reached at step 30  12
+   order_reach_count     A queue of 16 packets, on the queue       reach        31     reached at step 30  5
                          manager alone
-   pushout_classes       Runs only for pushout arrivals, unlinks   BMC          40     pass                37
+   pushout_classes       Runs only for pushout arrivals, unlinks   BMC          42     pass                24
                          only in a run, victims of lower lossy
                          classes
-   pushout_apart         Victims neither written nor read, and     BMC          24     pass                42
+   pushout_apart         Victims neither written nor read, and     BMC          26     pass                21
                          the tail of their queue
-   pushout_reach         An eviction                               reach        22     reached at step 21  23
-   fit_decide_state      Admission's pools, map copies, control    k-induction  none   pass                3
+   pushout_reach         An eviction                               reach        24     reached at step 23  13
+   fit_decide_state      Admission's pools, map copies, control    k-induction  none   pass                1
                          state and counter enables
-   fit_decide_sums       F, s, the total check and the parts of    k-induction  none   pass                7
+   fit_decide_sums       F, s, the total check and the parts of    k-induction  none   pass                3
                          the reach in the decision cycle
-   fit_decide_margin     The reach and its folds add up to         k-induction  none   pass                4
+   fit_decide_margin     The reach and its folds add up to         k-induction  none   pass                2
                          F + E(c)
-   fit_decide            Refused exactly when F + E(c) < s, no     k-induction  none   pass                10
+   fit_decide            Refused exactly when F + E(c) < s, no     k-induction  none   pass                5
                          run for a refusal, victim classes,
                          admission alone
-   fit_decide_reach      A refusal for want of room and a run      reach        22     reached at step 20  29
+   fit_decide_reach      A refusal for want of room and a run      reach        24     reached at step 22  14
                          start
-   fit_run               Unlinks only for a request, confirmed     k-induction  none   pass                2
+   fit_run               Unlinks only for a request, confirmed     k-induction  none   pass                1
                          only in a run, lower victims, the run
                          ends on the victim that meets the
                          shortfall, pushout alone
-   fit_run_reach         A run ending on its second victim and an  reach        16     reached at step 12  3
+   fit_run_reach         A run ending on its second victim and an  reach        16     reached at step 12  1
                          unconfirmed speculative unlink
    fit_counts            Counters within the buffer and equal to   k-induction  none   no answer           \-
                          the ghost sums, against the stand-in,
                          with the lemmas
-   fit_unfit             An arrival that cannot fit is refused,    BMC          20     pass                150
+   fit_unfit             An arrival that cannot fit is refused,    BMC          22     pass                94
                          against the stand-in
-   fit_keeps             A refused arrival evicts nothing,         BMC          36     pass                16
+   fit_keeps             A refused arrival evicts nothing,         BMC          38     pass                8
                          evictions only for an arrival
-   fit_start             A run starts only when the arrival fits   BMC          21     pass                97
+   fit_start             A run starts only when the arrival fits   BMC          23     pass                66
                          with evictions
-   fit_reach             A refusal and an admission after a run    reach        26     reached at step 25  36
-   progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                34
+   fit_reach             A refusal and an admission after a run    reach        28     reached at step 27  21
+   progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                15
                          quantum 64 bytes (N = 10)
-   progress_queue_2048   Queue bound with refusals, every queue    k-induction  none   pass                53
+   progress_queue_2048   Queue bound with refusals, every queue    k-induction  none   pass                26
                          quantum 2,048 bytes (N = 65)
-   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  40
-   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                760
+   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  18
+   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                394
                          queue manager
-   progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                105
+   progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                49
                          1, each with its refusal term, through
                          refused pops, with the queue manager
-   progress_reach        Waits of class 0 and of audio             reach        30     reached at step 20  22
-   progress_reach_class  A wait of class 0 through a refused pop,  reach        32     reached at step 19  20
+   progress_reach        Waits of class 0 and of audio             reach        30     reached at step 20  11
+   progress_reach_class  A wait of class 0 through a refused pop,  reach        32     reached at step 19  11
                          with audio shaped
    ====================  ========================================  ===========  =====  ==================  =========
 
-The processor seconds in the table add up to 3,070,
-and ``fit_counts`` adds about 840, so the target needs about 65 processor
-minutes, or about 33 minutes of wall time on two cores. ``fit_start`` runs to
-21 steps, fewer than the 26 at which ``fit_reach`` sees its events, so its
-depth does not show that it reaches a refusal.
+The processor seconds in the table add up to 1,432, and ``fit_counts`` adds
+about 840, so the target needs about 38 processor minutes, or about 19 minutes
+of wall time on two cores. ``fit_start`` runs to 23 steps, fewer than the 28 at
+which ``fit_reach`` sees its events, so its depth does not show that it reaches
+a refusal.
 
 Cells and queue order stay bounded. The free list runs through the buffer
 manager's link RAM and the packet lists through the queue manager's descriptor
