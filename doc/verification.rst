@@ -627,10 +627,10 @@ larger figure.
                                one, 33 pops refused
    ==========================  ==================================  ==============================
 
-In that run ``storm_egress`` had 144 to 194 victims in each storm, 29 or 36
-refused pops and two or six pops that met the eviction of their packet, and
-the model had at most 35 branches open under the simulator and 60 under
-Verilator, against its limit of 64. The rows of the two link tests and of
+In that run ``storm_egress`` had 144 to 184 victims in each storm, 46 or 28
+refused pops and seven or three pops that met the eviction of their packet
+(simulator and Verilator), and the model had at most 13 branches open under
+the simulator and 10 under Verilator, against its limit of 64. The rows of the two link tests and of
 ``refused_pop_decision`` come from a later ``make test`` of those tests, on
 both simulators, with the larger figure where they differ. The row of
 ``audio_latency_10g_unshaped`` comes from
