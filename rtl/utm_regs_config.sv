@@ -1,7 +1,7 @@
 // Shadow and active configuration with the COMMIT handshakes. Admission reads
 // the ingress shadow directly, checks it against the cells in use and reports
-// whether it took it and when it has applied it. We hold the active egress copy
-// and load it when the scheduler asks, once admission has taken the commit.
+// a refusal or the end of its walk. We hold the active egress copy and load it
+// when the scheduler asks, once admission has walked the map.
 module utm_regs_config
   import utm_pkg::*;
 (
