@@ -188,9 +188,9 @@ the test list, and a run is named by its make target.
          and makes class 4 strict schedules the moved queue            the egress fields of a class that gains queues before
          as a class that is not strict until the walk ends,            the map, and those of a class that loses queues after
          so a jumbo of video can be chosen ahead of it.                it. The design is unchanged.
-   L8    The Scheduling decision row counts neither the      minor     None. It is listed in the known issues of the README.  not covered by a test
-         cycles in which the scheduler applies the egress
-         fields and decides nothing nor the walk's wait of
-         up to three cycles for a pop of the queue it
+   L8    The Scheduling decision row counts neither the      minor     The row adds every cycle of a COMMIT's egress apply    sched_unit (apply), top_map_walk_offsets and
+         cycles in which the scheduler applies the egress              and of the map walk's pop wait from the request to     top_commit_settle_pop through a_decision_window of
+         fields and decides nothing nor the walk's wait of             the decision. The design is unchanged.                 utm_sched_sva, which holds apply cycles to the 8 with no
+         up to three cycles for a pop of the queue it                                                                         allowance and leaves out the cycles of a held pop
          reads.
    ====  ==================================================  ========  =====================================================  ============================================================

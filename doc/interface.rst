@@ -433,13 +433,18 @@ cycle is free within the stated window.
                                                         the unsent beats of the packets before it fall to
                                                         ``LOOKAHEAD``.
    Scheduling decision                                  Within 8 cycles of the request, plus 5 cycles for every
-                                                        refused pop and one cycle for every credit cycle in
-                                                        between (see below). The request is the first cycle in
-                                                        which dequeue asks for a packet (see Scheduling) and a
-                                                        class is eligible. The first beat is presented within 8
-                                                        more cycles, counted from the decision or from the
-                                                        acceptance of the last beat of the packet before,
-                                                        whichever is later.
+                                                        refused pop, one cycle for every credit cycle (see
+                                                        below), and one cycle for every cycle of a COMMIT's
+                                                        egress apply (the apply and a hold of three cycles) or
+                                                        of the map walk's pop wait (see Configuration) from the
+                                                        request to the decision. A cycle of two of these kinds
+                                                        adds one cycle, and cycles in which no class is
+                                                        eligible are not counted. The request is the first
+                                                        cycle in which dequeue asks for a packet (see
+                                                        Scheduling) and a class is eligible. The first beat is
+                                                        presented within 8 more cycles, counted from the
+                                                        decision or from the acceptance of the last beat of the
+                                                        packet before, whichever is later.
    Discard credit                                       Applied before the next admission decision.
    Pushout run                                          Answered in ``A+3`` for a request taken in ``A`` that
                                                         needs one victim. Each further victim adds at most
