@@ -12,23 +12,26 @@ part in it who had the requirements, the specification and the change, and it
 added three cases (P1 to P3). W1 is the fault that the change fixes, found by
 the proofs of make formal rather than by a reading. The data buffer was later
 pipelined so that it routes at full size, which adds three cycles of read
-latency in dequeue. That change was read the same way from its proposal, and
-no fault was shown. The scheduler change that counts refused pops in the
-progress bound, and keeps the pop outcome off the adders of the deficits and
-buckets, was read the same way before its RTL and added R1 to R6. R7 was
-found in simulation by ``refused_pop_decision`` rather than by a reading. T1
-and T2 restate two rows of the timing relations, one that a reference model
-could not follow and one that a directed simulation showed the RTL did not
-meet. The change that lets the queue manager take its own limited pop out of the
-pop slack (Q1) was read the same way before its RTL. No fault was shown in
-it, but the reading found F1, a fault of the tree before it, and the gaps G1
-to G5. The change that keeps room beside the lossless pools for every lossy
-arrival, and checks a COMMIT against the cells in use before applying it, was
-read the same way before its RTL and added L1 to L6. The amendment that applies
-a COMMIT's egress fields after the walk rather than at the check was read the
-same way after its RTL had been written, and added L7 and L8. The table keeps each case, the fix that went into the plan and the
-specification, and the test or run that covers it. Test names are those of
-the test list, and a run is named by its make target.
+latency in dequeue. That change was read the same way from its proposal, and no
+fault was shown. The scheduler change that counts refused pops in the progress
+bound, and keeps the pop outcome off the adders of the deficits and buckets,
+was read the same way before its RTL and added R1 to R6. R7 was found in
+simulation by ``refused_pop_decision`` rather than by a reading. T1 and T2
+restate two rows of the timing relations, one that a reference model could not
+follow and one that a directed simulation showed the RTL did not meet. The
+change that lets the queue manager take its own limited pop out of the pop
+slack (Q1) was read the same way before its RTL. No fault was shown in it, but
+the reading found F1, a fault of the tree before it, and the gaps G1 to G5. The
+change that keeps room beside the lossless pools for every lossy arrival, and
+checks a COMMIT against the cells in use before applying it, was read the same
+way before its RTL and added L1 to L6. The amendment that applies a COMMIT's
+egress fields after the walk rather than at the check was read the same way
+after its RTL had been written, and added L7 and L8. The rewrite of the
+Scheduling decision row that counts those cycles was read the same way, from
+the specification and from the RTL, and added L9 and L10. The table keeps each
+case, the fix that went into the plan and the specification, and the test or
+run that covers it. Test names are those of the test list, and a run is named
+by its make target.
 
 .. table:: Findings
 
@@ -193,4 +196,12 @@ the test list, and a run is named by its make target.
          fields and decides nothing nor the walk's wait of             the decision. The design is unchanged.                 utm_sched_sva, which holds apply cycles to the 8 with no
          up to three cycles for a pop of the queue it                                                                         allowance and leaves out the cycles of a held pop
          reads.
+   L9    Background credit runs in the cycles of an egress   minor     A cycle of two kinds adds one cycle.                   not covered by a test
+         apply and its hold, so a cycle of both kinds could
+         be added to the decision limit twice.
+   L10   A COMMIT applied after the request can leave no     minor     Cycles in which no class is eligible are not counted.  not covered by a test (a_decision_window of utm_sched_sva
+         class eligible (a PORT_EARLY bit cleared while the                                                                   counts the same way in every test)
+         port bucket is below zero), as can a pause_rx bit
+         that rises after the request, so no decision can
+         meet the row.
    ====  ==================================================  ========  =====================================================  ============================================================
