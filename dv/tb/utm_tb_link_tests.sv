@@ -1,4 +1,4 @@
-// Top-level tests of the link limit behind length errors and of the decision window across refused pops
+// Top-level tests of the link limit behind length errors and of the decision window across refused pops and runs
 package utm_link_test_pkg;
   import utm_pkg::*;
   import utm_tb_pkg::*;
@@ -520,9 +520,209 @@ package utm_link_test_pkg;
       if (late_decisions > 3) fail($sformatf("%0d first beats in all came after their limit", late_decisions));
       if (decisions_with_slack == 0) fail("no decision was checked while a slack may have been open");
     endtask
+
+    // Class 0 holds one queue of 64-byte packets and is the only class let
+    // out, while video arrivals evict runs from the tail of that queue
+    localparam int OwnQueue = 0;
+    localparam int OwnBacklog = 950;
+    localparam int OwnWatch = 600;
+
+    int own_checked;
+    int own_late;
+    int own_worst;
+    int own_worst_limit;
+    string own_worst_text;
+    int round_checked;
+    int round_late;
+    int round_worst;
+    int round_worst_limit;
+
+    // The slack is zero only between taking an arrival's request and its
+    // decision, and elsewhere in these runs it is far above the one cell of a
+    // class 0 head packet. We allow one refused pop for each arrival whose
+    // decision may fall in the window, and keep the window of an arrival that
+    // the model has not decided yet open.
+    function int own_refusals(const ref utm_packet storm[$], input longint t0, longint t1);
+      int count = 0;
+      foreach (storm[i]) begin
+        longint open;
+        longint close;
+        if (!storm[i].started) continue;
+        open = storm[i].t_first - 1;
+        close = storm[i].decided ? storm[i].decide_high : Never;
+        if (open <= t1 && close >= t0) count++;
+      end
+      return count;
+    endfunction
+
+    // One class 0 first beat against the Scheduling decision row
+    function void own_check(utm_env env, int round, utm_packet p, utm_packet prev, const ref utm_packet storm[$],
+                            input longint from);
+      bit classes[NumClasses];
+      bit queues[NumQueues];
+      longint request;
+      longint limit;
+      int credits;
+      int refusals;
+      int wait_cycles;
+      string message;
+      foreach (classes[k]) classes[k] = (k == 0);
+      foreach (queues[q]) queues[q] = (q == OwnQueue);
+      credits = env.model.deficits.decide(0, OwnQueue, p.length, classes, queues, env.model.egress);
+
+      // LOOKAHEAD is 0, so dequeue asks once the last beat before has left
+      if (prev == null) request = unpaused_from(env, 0, from);
+      else request = prev.t_present + beats_of_length(prev.length) - 1;
+      refusals = own_refusals(storm, request, p.t_present);
+      limit = request + DecisionLimit + credits + RefusalCost * refusals;
+      if (prev != null) begin
+        if (!prev.done) fail($sformatf("%s is presented before the last beat of %s", p.describe(), prev.describe()));
+        limit = max2(limit, prev.t_out_last);
+      end
+      limit += PresentLimit;
+
+      wait_cycles = int'(p.t_present - request);
+      round_checked++;
+      own_checked++;
+      if (wait_cycles > round_worst) begin
+        round_worst = wait_cycles;
+        round_worst_limit = int'(limit - request);
+      end
+      if (wait_cycles > own_worst) begin
+        own_worst = wait_cycles;
+        own_worst_limit = int'(limit - request);
+        own_worst_text = $sformatf("round %0d, %s with its request in cycle %0d", round, p.describe(), request);
+      end
+      if (p.t_present > limit) begin
+        round_late++;
+        own_late++;
+        message = $sformatf("round %0d: %s is presented %0d cycles after the request in cycle %0d, over %0d (%0d credit cycles, %0d refusable pops)",
+                            round, p.describe(), wait_cycles, request, limit - request, credits, refusals);
+        if (own_late <= 3) fail(message);
+        else note(message);
+      end
+    endfunction
+
+    // Class 0 packets in queue order as they come out, passing over those
+    // that were dropped or evicted. The queue is FIFO and the victims come
+    // from its tail, so the cursor only waits at a packet still linked.
+    function void own_poll(utm_env env, int round, const ref utm_packet lower[$], const ref utm_packet storm[$],
+                           input longint from, longint stop, inout int next, inout utm_packet prev);
+      utm_state st = env.model.branches[0];
+      while (next < lower.size()) begin
+        utm_packet p = lower[next];
+        if (p.seen) begin
+          if (p.t_present >= stop) return;
+          if (p.t_present < from) fail($sformatf("%s left while class 0 was paused", p.describe()));
+          else own_check(env, round, p, prev, storm, from);
+          prev = p;
+        end else if (st.status[p.id] == StAdmitted || st.status[p.id] == StUndecided) return;
+        next++;
+      end
+    endfunction
+
+    task own_queue_round(utm_env env, int round, int length, int arrivals, int spacing);
+      utm_config cfg;
+      utm_packet lower[$];
+      utm_packet storm[$];
+      utm_packet prev;
+      bit announced[$];
+      longint from;
+      longint last_cycle;
+      int next = 0;
+      int presented = 0;
+      string victims = "";
+      round_checked = 0;
+      round_late = 0;
+      round_worst = 0;
+      round_worst_limit = 0;
+      env.reset();
+      cfg = env.shadow.copy();
+      cfg.lookahead = 0;
+      cfg.port_shaped = 0;
+      cfg.klass[0].shaped = 0;
+      cfg.klass[0].reserve = 0;
+      cfg.klass[0].alpha = AlphaMax;
+      env.configure(cfg);
+      env.mac.set_rate(0);
+      env.mac.ready_percent = 100;
+      env.pause.value = 8'hFF;
+      env.cycles(4);
+
+      // Class 0 backlog, then video up to the last free cell
+      for (int i = 0; i < OwnBacklog; i++) lower.push_back(env.packet(OwnQueue, MinLenBytes));
+      settle(env, 100);
+      while (utm_test_pkg::free_now(env) > 0 && error_count < error_limit) begin
+        void'(env.packet(LinkVideoQueue + env.rng.range(0, 7), MinLenBytes));
+        if (utm_test_pkg::free_now(env) <= 0) settle(env, 50);
+      end
+      env.check_registers(0);
+      note($sformatf("own queue round %0d: class 0 holds %0d cells, video %0d, free space %0d", round,
+                     env.model.branches[0].occupancy[0], env.model.branches[0].occupancy[LinkVideoClass],
+                     utm_test_pkg::free_now(env)));
+      if (env.model.branches[0].occupancy[0] < arrivals * cells_of_length(length) + 300)
+        fail($sformatf("round %0d: class 0 holds too few cells for its head to stay clear of the runs", round));
+
+      // Class 0 let out in the cycle the first arrival starts
+      from = cycle;
+      env.pause.value = 8'hFE;
+      for (int i = 0; i < arrivals; i++) begin
+        utm_packet p = env.packet(LinkVideoQueue + i % 8, length);
+        p.gap_before = (i == 0) ? 0 : spacing;
+        storm.push_back(p);
+        announced.push_back(0);
+      end
+      last_cycle = Never;
+      while (error_count < error_limit) begin
+        env.cycles(1);
+        own_poll(env, round, lower, storm, from, Never, next, prev);
+        foreach (storm[i])
+          if (storm[i].decided && !announced[i]) begin
+            note($sformatf("own queue round %0d: %s decided in %0d..%0d with %0d victims", round,
+                           storm[i].describe(), storm[i].decide_low, storm[i].decide_high, storm[i].victim_count));
+            announced[i] = 1;
+          end
+        if (last_cycle == Never && storm[arrivals-1].finished) last_cycle = cycle + OwnWatch;
+        if (cycle >= last_cycle) break;
+      end
+      env.pause.value = 8'hFF;
+      env.wait_drained(300);
+      own_poll(env, round, lower, storm, from, last_cycle, next, prev);
+
+      // Every first beat of the window was checked, and every run happened
+      foreach (lower[i]) if (lower[i].seen && lower[i].t_present >= from && lower[i].t_present < last_cycle)
+        presented++;
+      if (presented != round_checked)
+        fail($sformatf("round %0d: %0d class 0 packets came out, but %0d were checked", round, presented,
+                       round_checked));
+      foreach (storm[i]) begin
+        if (!storm[i].decided || !storm[i].admitted || storm[i].victim_count == 0)
+          fail($sformatf("round %0d: %s was not admitted by a run", round, storm[i].describe()));
+        victims = {victims, (i == 0) ? "" : ", ", $sformatf("%0d", storm[i].victim_count)};
+      end
+      note($sformatf("own queue round %0d: %0d arrivals of %0d bytes %0d cycles apart with %s victims, %0d class 0 first beats, %0d late, worst %0d cycles from the request against %0d",
+                     round, arrivals, length, spacing, victims, round_checked, round_late, round_worst,
+                     round_worst_limit));
+      env.pause.value = 8'h00;
+      env.wait_drained();
+      env.check_registers();
+    endtask
+
+    // Pushout runs that evict from the one queue the scheduler can pop
+    task pushout_own_queue(utm_env env);
+      env.watchdog = 400_000;
+      own_queue_round(env, 0, MaxLenBytes, 1, 0);
+      if (error_count < error_limit) own_queue_round(env, 1, 20 * CellBytes, 4, 40);
+      if (error_count < error_limit) own_queue_round(env, 2, MaxLenBytes, 3, 0);
+      note($sformatf("own queue: %0d first beats checked, %0d late, worst %0d cycles from the request against %0d (%s)",
+                     own_checked, own_late, own_worst, own_worst_limit, own_worst_text));
+      if (own_late > 3) fail($sformatf("%0d class 0 first beats in all came after their limit", own_late));
+      if (own_checked == 0) fail("no class 0 first beat was checked");
+    endtask
   endclass
 
-  string link_names[$] = '{"link_error_burst", "link_error_train", "refused_pop_decision"};
+  string link_names[$] = '{"link_error_burst", "link_error_train", "refused_pop_decision",
+                              "pushout_own_queue"};
 
   function automatic bit link_test_known(string name);
     foreach (link_names[i]) if (link_names[i] == name) return 1;
@@ -535,6 +735,7 @@ package utm_link_test_pkg;
       "link_error_burst": tests.link_error_burst(env);
       "link_error_train": tests.link_error_train(env);
       "refused_pop_decision": tests.refused_pop_decision(env);
+      "pushout_own_queue": tests.pushout_own_queue(env);
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
