@@ -433,6 +433,13 @@ under their own names.
                                                                                             may be open and 1 for each
                                                                                             credit cycle of the model's
                                                                                             deficits, pops refused
+   pushout_own_queue            Class 0 at reserve 0 and the largest alpha holds 950        first beat of every class 0
+                                64-byte packets in queue 0, video fills the free space,     packet within 16 cycles of its
+                                then class 0 alone is let out as runs evict from the tail   request, plus 5 for each
+                                of that queue: one 9,216-byte video arrival, four           arrival whose decision may fall
+                                2,560-byte arrivals 40 cycles apart, and three 9,216-byte   in that time and 1 for each
+                                arrivals back to back, LOOKAHEAD 0, port shaper off         credit cycle of the model's
+                                                                                            deficits, victims of each run
    pause_tx_timing              Audio one cell above and below XOFF 10 and XON 9,           every edge one cycle after the
                                 CLASS_OCCUPANCY read from six cycles before each pause_tx   first cycle of the new
                                 edge to two after it and PAUSE from four before to two      occupancy
@@ -641,7 +648,9 @@ top_audio_latency_10g top_audio_latency_10g_unshaped top_audio_latency_2g5 top_s
 top_map_walk_offsets"`` on both simulators, which gave the other three ``audio_latency``
 rows at 10 Gb/s and 2.5 Gb/s their figures above again. Its worst waits came 8 cycles
 after the last beat of the jumbo ahead with the port shaper and 31 cycles before it
-without. No top-level test is listed as a known failure. An earlier state of the design failed ``video_storm_share``, where
+without. ``pushout_own_queue`` is the one top-level test listed as a known failure,
+because a pushout run that evicts from the queue of an offered pop holds that
+pop for the whole run. An earlier state of the design failed ``video_storm_share``, where
 classes 1 and 2 sent two packets in the storm although their pops fit the pop
 slack, and the test now guards that case.
 
