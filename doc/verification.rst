@@ -361,6 +361,14 @@ under their own names.
    audio_behind_control_100m    100 Mb/s, port burst 0, audio arrival bisected to the       latency under serialization of
                                 cycle from which a 9,216-byte class 6 packet goes first     9,216 bytes plus 100 cycles
    audio_behind_jumbo_100m      The same with the jumbo in class 0, a DWRR class            as above
+   audio_behind_pushout         Audio into an empty queue right ahead of a 9,216-byte       latency under serialization of
+                                video arrival that evicts 72 one-cell packets from the      9,216 bytes plus 100 cycles
+                                tail of queue 0, whose head is a 9,216-byte packet, with    (known issue, 3,478 cycles of
+                                video filling the rest of the buffer. Class 0 and audio     3,417 at 10 Gb/s and 13,432 of
+                                are released from 6 cycles before the audio's last beat     13,371 at 2.5 Gb/s)
+                                to 3 after at 10 Gb/s, and 1 before and at it at 2.5
+                                Gb/s, each from reset, with the port shaper at the port
+                                rate and burst 0
    queue_bound                  Two queues alone in class 0 with quanta of 9,216 and 64     the wide queue waits two
                                 bytes, filled while paused, so the wide queue's bound is    decisions and never three,
                                 three decisions                                             ``reach_queue_bound``

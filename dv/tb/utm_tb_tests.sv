@@ -1686,6 +1686,127 @@ package utm_test_pkg;
     endtask
   endclass
 
+  // Audio that reaches its empty queue just after the scheduler offered the
+  // pop of a class 0 jumbo. The jumbo heads queue 0 with one-cell packets
+  // behind it, video holds the rest of the buffer, and a jumbo video arrival
+  // right behind the audio packet evicts 72 one-cell packets from the tail of
+  // queue 0. The link partner holds every class until class 0 and audio are
+  // released, at an offset stepped across the audio packet's last beat,
+  // each from reset. The port shaper runs at the port rate with a burst of
+  // zero, as in the other audio latency tests.
+  //
+  // Offsets -1 and 0 put the offer of the jumbo's pop at the start of the
+  // run, just before the audio packet is linked. They come first at each
+  // rate, because a Verilator run stops at the first failed assertion, and
+  // one in the steps around them would end it before the latency is measured.
+  class utm_audio_behind_pushout_test;
+    localparam int JumboQueue = 0;
+    localparam int SmallPackets = 120;
+    localparam int Lead = 20;
+    localparam logic [7:0] Release = 8'h7E;
+
+    utm_env env;
+    longint worst[string];
+    int worst_at[string];
+    int waited[string];
+    int fewest = NumCells;
+
+    task fill(output utm_packet jumbo);
+      int i = 0;
+      jumbo = env.packet(JumboQueue, MaxLenBytes);
+      for (int j = 0; j < SmallPackets; j++) void'(env.packet(JumboQueue, MinLenBytes));
+      settle(env, 100);
+
+      // Nothing is evicted, because no arrival needs more than the space left
+      do begin
+        while (free_now(env) > 0)
+          void'(env.packet(VideoQueue + i++ % 8, int'(min2(free_now(env), MaxLenBytes / CellBytes)) * CellBytes));
+        settle(env, 100);
+      end while (free_now(env) > 0 && error_count < error_limit);
+      if (free_now(env) != 0) fail($sformatf("the fill left %0d cells of shared space", free_now(env)));
+    endtask
+
+    // One step. The release is written Lead + 5 + offset cycles after the
+    // audio packet is queued. On the simulator that is offset cycles after the
+    // cycle stamped on the packet's last beat, and on Verilator one more,
+    // because Verilator stamps the beats at both ports a cycle earlier.
+    task step(string setting, int rate, int offset);
+      utm_config cfg;
+      utm_packet jumbo;
+      utm_packet audio;
+      utm_packet video;
+      longint serial = (longint'(MaxLenBytes) << 16) / rate;
+      longint limit = serial + 100;
+      longint latency;
+      bit behind;
+      string place = "ahead of";
+      env.watchdog = cycle + serial + 40_000;
+      env.reset();
+      cfg = env.shadow.copy();
+      cfg.port_shaped = 1;
+      cfg.port_rate = rate;
+      cfg.port_burst = 0;
+      cfg.lookahead = 4;
+      env.configure(cfg);
+      env.mac.set_rate(rate);
+      pause_all(env);
+      fill(jumbo);
+
+      // Four beats of audio after the lead, the video arrival on their heels
+      audio = env.packet(AudioQueue, MinLenBytes);
+      audio.gap_before = Lead;
+      video = env.packet(VideoQueue, MaxLenBytes);
+      env.cycles(Lead + 5 + offset);
+      env.pause.value = Release;
+      while (!(audio.seen && jumbo.seen) && error_count < error_limit) env.cycles(1);
+      latency = audio.t_present - audio.t_last;
+      behind = jumbo.t_present < audio.t_present;
+      if (behind) place = "behind";
+
+      // The jumbo leaves unpaced, then the counters are read
+      pause_all(env);
+      env.mac.set_rate(0);
+      env.wait_blocked();
+      env.model.flush(cycle);
+      env.check_registers(0);
+
+      note($sformatf("%s, offset %0d: audio %s the jumbo, latency %0d, %0d victims",
+                     setting, offset, place, latency, video.victim_count));
+      if (!worst.exists(setting) || latency > worst[setting]) begin
+        worst[setting] = latency;
+        worst_at[setting] = offset;
+      end
+      if (!waited.exists(setting)) waited[setting] = 0;
+      if (behind) waited[setting]++;
+      if (video.victim_count < fewest) fewest = video.victim_count;
+      if (latency > limit)
+        fail($sformatf("%s, offset %0d: audio waited %0d cycles, over the target of %0d",
+                       setting, offset, latency, limit));
+    endtask
+
+    function void summary(string setting, int rate);
+      longint limit = ((longint'(MaxLenBytes) << 16) / rate) + 100;
+      note($sformatf("audio latency %s behind a pushout run: worst %0d cycles at offset %0d, target %0d, margin %0d",
+                     setting, worst[setting], worst_at[setting], limit, limit - worst[setting]));
+      if (waited[setting] == 0)
+        fail($sformatf("%s: no audio packet waited behind the jumbo, so the case is not reached", setting));
+    endfunction
+
+    static task run(utm_env env);
+      utm_audio_behind_pushout_test test = new();
+      int at_offer[$] = '{-1, 0};
+      int around[$] = '{-6, -5, -4, -3, -2, 1, 2, 3};
+      test.env = env;
+      foreach (at_offer[i]) test.step("at 10 Gb/s", Rate10G, at_offer[i]);
+      foreach (at_offer[i]) test.step("at 2.5 Gb/s", Rate2G5, at_offer[i]);
+      foreach (around[i]) test.step("at 10 Gb/s", Rate10G, around[i]);
+      test.summary("at 10 Gb/s", Rate10G);
+      test.summary("at 2.5 Gb/s", Rate2G5);
+      if (test.fewest < MaxLenBytes / CellBytes)
+        fail($sformatf("a video arrival evicted only %0d packets", test.fewest));
+    endtask
+  endclass
+
   // Two queues alone in class 0, with quanta of 9,216 and 64 bytes. The wide
   // queue's bound is then three decisions of its class, so the narrow queue
   // may take at most two in a row while the wide one holds a packet.
@@ -2979,6 +3100,7 @@ package utm_test_pkg;
       "negative_free_space",
       "audio_behind_control_100m",
       "audio_behind_jumbo_100m",
+      "audio_behind_pushout",
       "map_walk_offsets",
       "map_commit_in_run",
       "queue_bound",
@@ -3046,6 +3168,7 @@ package utm_test_pkg;
       "negative_free_space": utm_negative_free_space_test::run(env);
       "audio_behind_control_100m": utm_audio_behind_jumbo_test::run(env, 48);
       "audio_behind_jumbo_100m": utm_audio_behind_jumbo_test::run(env, 0);
+      "audio_behind_pushout": utm_audio_behind_pushout_test::run(env);
       "map_walk_offsets": utm_map_walk_offsets_test::run(env);
       "map_commit_in_run": utm_map_commit_in_run_test::run(env);
       "queue_bound": utm_queue_bound_test::run(env);
