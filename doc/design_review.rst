@@ -28,10 +28,11 @@ way before its RTL and added L1 to L6. The amendment that applies a COMMIT's
 egress fields after the walk rather than at the check was read the same way
 after its RTL had been written, and added L7 and L8. The rewrite of the
 Scheduling decision row that counts those cycles was read the same way, from
-the specification and from the RTL, and added L9 and L10. The table keeps each
-case, the fix that went into the plan and the specification, and the test or
-run that covers it. Test names are those of the test list, and a run is named
-by its make target.
+the specification and from the RTL, and added L9 and L10. The reading of the
+RTL also found L11, a fault of the tree before it. The table keeps each case,
+the fix that went into the plan and the specification, and the test or run that
+covers it. Test names are those of the test list, and a run is named by its
+make target.
 
 .. table:: Findings
 
@@ -204,4 +205,10 @@ by its make target.
          port bucket is below zero), as can a pause_rx bit
          that rises after the request, so no decision can
          meet the row.
+   L11   A pushout run that takes its victims from the       serious   None. The design is unchanged, and the fault is        top_pushout_own_queue and top_audio_behind_pushout, both
+         queue of an offered pop holds the pop for the                 listed in the known issues of the README.              listed as failing
+         whole run, since unlinks go first and keep their
+         queue busy for a cycle, and audio that becomes
+         eligible meanwhile waits for that pop and the
+         packet it takes.
    ====  ==================================================  ========  =====================================================  ============================================================

@@ -656,9 +656,9 @@ top_audio_latency_10g top_audio_latency_10g_unshaped top_audio_latency_2g5 top_s
 top_map_walk_offsets"`` on both simulators, which gave the other three ``audio_latency``
 rows at 10 Gb/s and 2.5 Gb/s their figures above again. Its worst waits came 8 cycles
 after the last beat of the jumbo ahead with the port shaper and 31 cycles before it
-without. ``pushout_own_queue`` is the one top-level test listed as a known failure,
-because a pushout run that evicts from the queue of an offered pop holds that
-pop for the whole run. An earlier state of the design failed ``video_storm_share``, where
+without. ``pushout_own_queue`` and ``audio_behind_pushout`` are the top-level
+tests listed as known failures, because a pushout run that evicts from the
+queue of an offered pop holds that pop for the whole run. An earlier state of the design failed ``video_storm_share``, where
 classes 1 and 2 sent two packets in the storm although their pops fit the pop
 slack, and the test now guards that case.
 
