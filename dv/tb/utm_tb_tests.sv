@@ -12,6 +12,15 @@ package utm_test_pkg;
   localparam int AudioQueue = 56;
   localparam int VideoQueue = 40;
 
+  // Serialization of the longest packet at a port rate, and the audio target
+  function automatic longint jumbo_cycles(int rate);
+    return (longint'(MaxLenBytes) << 16) / rate;
+  endfunction
+
+  function automatic longint audio_target(int rate);
+    return jumbo_cycles(rate) + 100;
+  endfunction
+
   // Helpers
   function automatic void check_delivery(utm_env env);
     int admitted = 0;
@@ -532,8 +541,8 @@ package utm_test_pkg;
   class utm_audio_latency_test;
     static task run(utm_env env, int rate, int lookahead, int samples, bit shaped = 1);
       utm_config cfg;
-      longint serial = (longint'(MaxLenBytes) << 16) / rate;
-      longint limit = serial + 100;
+      longint serial = jumbo_cycles(rate);
+      longint limit = audio_target(rate);
       longint worst = 0;
       int lower[$];
       env.watchdog = 200_000 + (samples + 1) * (serial + 2000) * 2;
@@ -739,8 +748,8 @@ package utm_test_pkg;
       utm_packet audio;
       longint predicted;
       longint after;
-      longint serial = (longint'(MaxLenBytes) << 16) / rate;
-      longint limit = serial + 100;
+      longint serial = jumbo_cycles(rate);
+      longint limit = audio_target(rate);
       int phases[$];
       string missing;
       test.env = env;
@@ -825,7 +834,7 @@ package utm_test_pkg;
     // A sample takes at most two jumbo periods, and the phases near the last
     // beat are allowed to be taken twice
     static task run(utm_env env, int rate);
-      longint serial = (longint'(MaxLenBytes) << 16) / rate;
+      longint serial = jumbo_cycles(rate);
       longint budget = serial / Step + 2 * (2 * Window + 1);
       env.watchdog = cycle + 2 * 2 * budget * (serial + 200);
       sweep(env, "with the port shaper at the port rate", rate, 1);
@@ -1600,8 +1609,8 @@ package utm_test_pkg;
     static task run(utm_env env, int jumbo_queue);
       localparam int MaxSamples = 8;
       utm_config cfg;
-      longint serial = (longint'(MaxLenBytes) << 16) / Rate100M;
-      longint limit = serial + 100;
+      longint serial = jumbo_cycles(Rate100M);
+      longint limit = audio_target(Rate100M);
       longint delay = 0;
       longint worst = 0;
       int ahead_offset = -32;
@@ -1735,8 +1744,8 @@ package utm_test_pkg;
       utm_packet jumbo;
       utm_packet audio;
       utm_packet video;
-      longint serial = (longint'(MaxLenBytes) << 16) / rate;
-      longint limit = serial + 100;
+      longint serial = jumbo_cycles(rate);
+      longint limit = audio_target(rate);
       longint latency;
       bit behind;
       string place = "ahead of";
@@ -1785,7 +1794,7 @@ package utm_test_pkg;
     endtask
 
     function void summary(string setting, int rate);
-      longint limit = ((longint'(MaxLenBytes) << 16) / rate) + 100;
+      longint limit = audio_target(rate);
       note($sformatf("audio latency %s behind a pushout run: worst %0d cycles at offset %0d, target %0d, margin %0d",
                      setting, worst[setting], worst_at[setting], limit, limit - worst[setting]));
       if (waited[setting] == 0)
