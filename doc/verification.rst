@@ -679,9 +679,10 @@ the queue in the cycle after the walk reads it. The pop must be refused,
 because the COMMIT held a video arrival whose pop slack is zero, and in
 the run above the ports agreed with the model in every round.
 
-In the two ``audio_behind`` tests the audio overtakes the jumbo when its last
-beat comes 17 cycles or more before the jumbo's expected first beat, and waits
-for it from 16 cycles on, on both simulators. These offsets grew by three
+In ``audio_behind_control_100m`` and ``audio_behind_jumbo_100m`` the audio
+overtakes the jumbo when its last beat comes 17 cycles or more before the
+jumbo's expected first beat, and waits for it from 16 cycles on, on both
+simulators. These offsets grew by three
 cycles with the read latency of the data buffer. The worst latency is that of
 the first waiting sample.
 
