@@ -686,8 +686,10 @@ simulators. These offsets grew by three
 cycles with the read latency of the data buffer. The worst latency is that of
 the first waiting sample.
 
-``make coverage`` merged the 74 Verilator runs of ``make test`` in the
-six-core run of ``.ci/run`` and measured 99.8 % of the RTL's lines (1,987 of
+``make coverage`` merged the 74 Verilator runs of ``make test`` that leave
+coverage data (the runs of ``pushout_own_queue`` and ``audio_behind_pushout``
+stop at their first failed assertion and leave none) in the six-core run of
+``.ci/run`` and measured 99.8 % of the RTL's lines (1,987 of
 1,990) and 99.7 % of its branches (724 of 726), with no exclusion. It hit all
 52 cover points: the 44 bins of the covergroups and the eight cover properties
 of the bound proof checkers, of which ``reach_queue_bound`` is reached only by
@@ -1350,7 +1352,7 @@ Proof results
 
 The table gives each task's depth, result and processor seconds from the
 ``make formal`` of the six-core run of ``.ci/run``, while a second run held the
-other two cores of the machine. It took 843 seconds of wall time, set by
+other two cores of the machine. It took 842 seconds of wall time, set by
 ``fit_counts``, which runs to its limit of 840 seconds with no answer and is
 named in ``dv/formal/known_issues.list``. Every other task passed or, for a
 reach task, failed at the step it must. A task that does not end on its own
@@ -1373,44 +1375,44 @@ by side), which the faster simulation of the model more than repays.
                                                                                                            seconds
    ====================  ========================================  ===========  =====  ==================  =========
    cells_offer           An offered cell is free                   BMC          27     pass                28
-   cells_one_packet      Every used cell is in one live packet     BMC          19     pass                103
-   cells_events          Opens, chains, links, handoffs,           BMC          16     pass                103
+   cells_one_packet      Every used cell is in one live packet     BMC          19     pass                106
+   cells_events          Opens, chains, links, handoffs,           BMC          16     pass                115
                          evictions, releases and splices name
                          whole packets in the right state
-   cells_ingress         All 13 cell checks with the real ingress  BMC          16     pass                17
-   cells_reach           A link, a discard, a release and an       reach        14     reached at step 13  5
+   cells_ingress         All 13 cell checks with the real ingress  BMC          16     pass                22
+   cells_reach           A link, a discard, a release and an       reach        14     reached at step 13  6
                          eviction splice
-   cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  34
-   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                203
+   cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  40
+   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                219
                          queue, pops at the head, evictions at
                          the tail
-   order_rules           The rules of the queue manager stand-in   BMC          16     pass                88
+   order_rules           The rules of the queue manager stand-in   BMC          16     pass                89
                          on the queue manager
-   order_count           Packet count and non-empty flag of every  k-induction  none   pass                5
+   order_count           Packet count and non-empty flag of every  k-induction  none   pass                6
                          queue, on the queue manager alone, with
                          ``lemma_held``
    order_egress          Packets leave whole, in handoff order,    BMC          24     pass                12
                          with their TKEEP
-   order_egress_user     Queue and class on the first beat         BMC          28     pass                10
-   order_reach_queues    A pop and an eviction of a queue of two   reach        16     reached at step 15  6
+   order_egress_user     Queue and class on the first beat         BMC          28     pass                9
+   order_reach_queues    A pop and an eviction of a queue of two   reach        16     reached at step 15  5
                          packets
-   order_reach_egress    A pop of a queue of two packets and a     reach        25     reached at step 24  15
+   order_reach_egress    A pop of a queue of two packets and a     reach        25     reached at step 24  14
                          packet out
    order_reach_count     A queue of 16 packets, on the queue       reach        31     reached at step 30  5
                          manager alone
-   pushout_classes       Runs only for pushout arrivals, unlinks   BMC          42     pass                24
+   pushout_classes       Runs only for pushout arrivals, unlinks   BMC          42     pass                26
                          only in a run, victims of lower lossy
                          classes
-   pushout_apart         Victims neither written nor read, and     BMC          26     pass                21
+   pushout_apart         Victims neither written nor read, and     BMC          26     pass                25
                          the tail of their queue
-   pushout_reach         An eviction                               reach        24     reached at step 23  13
-   fit_decide_state      Admission's pools, map copies, control    k-induction  none   pass                1
+   pushout_reach         An eviction                               reach        24     reached at step 23  12
+   fit_decide_state      Admission's pools, map copies, control    k-induction  none   pass                2
                          state and counter enables
-   fit_decide_sums       F, s, the total check and the parts of    k-induction  none   pass                3
+   fit_decide_sums       F, s, the total check and the parts of    k-induction  none   pass                4
                          the reach in the decision cycle
-   fit_decide_margin     The reach and its folds add up to         k-induction  none   pass                2
+   fit_decide_margin     The reach and its folds add up to         k-induction  none   pass                3
                          F + E(c)
-   fit_decide            Refused exactly when F + E(c) < s, no     k-induction  none   pass                5
+   fit_decide            Refused exactly when F + E(c) < s, no     k-induction  none   pass                7
                          run for a refusal, victim classes,
                          admission alone
    fit_decide_reach      A refusal for want of room and a run      reach        24     reached at step 22  14
@@ -1419,24 +1421,24 @@ by side), which the faster simulation of the model more than repays.
                          only in a run, lower victims, the run
                          ends on the victim that meets the
                          shortfall, pushout alone
-   fit_run_reach         A run ending on its second victim and an  reach        16     reached at step 12  1
+   fit_run_reach         A run ending on its second victim and an  reach        16     reached at step 12  2
                          unconfirmed speculative unlink
    fit_counts            Counters within the buffer and equal to   k-induction  none   no answer           \-
                          the ghost sums, against the stand-in,
                          with the lemmas
-   fit_unfit             An arrival that cannot fit is refused,    BMC          22     pass                94
+   fit_unfit             An arrival that cannot fit is refused,    BMC          22     pass                89
                          against the stand-in
-   fit_keeps             A refused arrival evicts nothing,         BMC          38     pass                8
+   fit_keeps             A refused arrival evicts nothing,         BMC          38     pass                9
                          evictions only for an arrival
-   fit_start             A run starts only when the arrival fits   BMC          23     pass                66
+   fit_start             A run starts only when the arrival fits   BMC          23     pass                61
                          with evictions
-   fit_reach             A refusal and an admission after a run    reach        28     reached at step 27  21
-   progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                15
+   fit_reach             A refusal and an admission after a run    reach        28     reached at step 27  18
+   progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                13
                          quantum 64 bytes (N = 10)
-   progress_queue_2048   Queue bound with refusals, every queue    k-induction  none   pass                26
+   progress_queue_2048   Queue bound with refusals, every queue    k-induction  none   pass                23
                          quantum 2,048 bytes (N = 65)
-   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  18
-   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                394
+   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  17
+   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                390
                          queue manager
    progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                49
                          1, each with its refusal term, through
@@ -1446,7 +1448,7 @@ by side), which the faster simulation of the model more than repays.
                          with audio shaped
    ====================  ========================================  ===========  =====  ==================  =========
 
-The processor seconds in the table add up to 1,432, and ``fit_counts`` adds
+The processor seconds in the table add up to 1,463, and ``fit_counts`` adds
 about 840, so the target needs about 38 processor minutes, or about 19 minutes
 of wall time on two cores. ``fit_start`` runs to 23 steps, fewer than the 28 at
 which ``fit_reach`` sees its events, so its depth does not show that it reaches
