@@ -748,7 +748,6 @@ package utm_test_pkg;
       utm_packet audio;
       longint predicted;
       longint after;
-      longint serial = jumbo_cycles(rate);
       longint limit = audio_target(rate);
       int phases[$];
       string missing;
