@@ -325,6 +325,13 @@ package utm_link_test_pkg;
     int worst_with_slack;
     int worst_beyond_allowance = -1_000_000;
 
+    // First cycle in which dequeue asks for the packet after prev, once the
+    // unsent beats of prev fall to LOOKAHEAD
+    function longint request_after(utm_packet prev, int lookahead);
+      int beats = beats_of_length(prev.length);
+      return (beats <= lookahead) ? prev.t_present : prev.t_present + beats - lookahead - 1;
+    endfunction
+
     function longint unpaused_from(utm_env env, int k, longint t);
       while (t < cycle && env.model.pause_rx_history[k][t%HistoryDepth]) t++;
       return t;
@@ -386,10 +393,7 @@ package utm_link_test_pkg;
         int credits;
         int wait_cycles;
         if (i == 0) request = unpaused_from(env, LinkVideoClass, from);
-        else begin
-          int beats = beats_of_length(out[i-1].length);
-          request = (beats <= lookahead) ? out[i-1].t_present : out[i-1].t_present + beats - lookahead - 1;
-        end
+        else request = request_after(out[i-1], lookahead);
 
         // Members linked and unpaused from the request to the first beat
         foreach (classes[k]) classes[k] = 0;
@@ -570,9 +574,8 @@ package utm_link_test_pkg;
       foreach (queues[q]) queues[q] = (q == OwnQueue);
       credits = env.model.deficits.decide(0, OwnQueue, p.length, classes, queues, env.model.egress);
 
-      // LOOKAHEAD is 0, so dequeue asks once the last beat before has left
       if (prev == null) request = unpaused_from(env, 0, from);
-      else request = prev.t_present + beats_of_length(prev.length) - 1;
+      else request = request_after(prev, 0);
       refusals = own_refusals(storm, request, p.t_present);
       limit = request + DecisionLimit + credits + RefusalCost * refusals;
       if (prev != null) begin
