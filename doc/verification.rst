@@ -1374,82 +1374,82 @@ by side), which the faster simulation of the model more than repays.
    Task                  Properties                                Mode         Depth  Result              Processor
                                                                                                            seconds
    ====================  ========================================  ===========  =====  ==================  =========
-   cells_offer           An offered cell is free                   BMC          27     pass                28
-   cells_one_packet      Every used cell is in one live packet     BMC          19     pass                106
-   cells_events          Opens, chains, links, handoffs,           BMC          16     pass                115
+   cells_offer           An offered cell is free                   BMC          27     pass                37
+   cells_one_packet      Every used cell is in one live packet     BMC          19     pass                142
+   cells_events          Opens, chains, links, handoffs,           BMC          16     pass                148
                          evictions, releases and splices name
                          whole packets in the right state
-   cells_ingress         All 13 cell checks with the real ingress  BMC          16     pass                22
+   cells_ingress         All 13 cell checks with the real ingress  BMC          16     pass                25
    cells_reach           A link, a discard, a release and an       reach        14     reached at step 13  6
                          eviction splice
-   cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  40
-   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                219
+   cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  42
+   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                291
                          queue, pops at the head, evictions at
                          the tail
-   order_rules           The rules of the queue manager stand-in   BMC          16     pass                89
+   order_rules           The rules of the queue manager stand-in   BMC          16     pass                100
                          on the queue manager
-   order_count           Packet count and non-empty flag of every  k-induction  none   pass                6
+   order_count           Packet count and non-empty flag of every  k-induction  none   pass                5
                          queue, on the queue manager alone, with
                          ``lemma_held``
    order_egress          Packets leave whole, in handoff order,    BMC          24     pass                12
                          with their TKEEP
    order_egress_user     Queue and class on the first beat         BMC          28     pass                9
-   order_reach_queues    A pop and an eviction of a queue of two   reach        16     reached at step 15  5
+   order_reach_queues    A pop and an eviction of a queue of two   reach        16     reached at step 15  6
                          packets
    order_reach_egress    A pop of a queue of two packets and a     reach        25     reached at step 24  14
                          packet out
    order_reach_count     A queue of 16 packets, on the queue       reach        31     reached at step 30  5
                          manager alone
-   pushout_classes       Runs only for pushout arrivals, unlinks   BMC          42     pass                26
+   pushout_classes       Runs only for pushout arrivals, unlinks   BMC          42     pass                27
                          only in a run, victims of lower lossy
                          classes
-   pushout_apart         Victims neither written nor read, and     BMC          26     pass                25
+   pushout_apart         Victims neither written nor read, and     BMC          26     pass                23
                          the tail of their queue
-   pushout_reach         An eviction                               reach        24     reached at step 23  12
-   fit_decide_state      Admission's pools, map copies, control    k-induction  none   pass                2
+   pushout_reach         An eviction                               reach        24     reached at step 23  14
+   fit_decide_state      Admission's pools, map copies, control    k-induction  none   pass                1
                          state and counter enables
-   fit_decide_sums       F, s, the total check and the parts of    k-induction  none   pass                4
+   fit_decide_sums       F, s, the total check and the parts of    k-induction  none   pass                3
                          the reach in the decision cycle
-   fit_decide_margin     The reach and its folds add up to         k-induction  none   pass                3
+   fit_decide_margin     The reach and its folds add up to         k-induction  none   pass                2
                          F + E(c)
-   fit_decide            Refused exactly when F + E(c) < s, no     k-induction  none   pass                7
+   fit_decide            Refused exactly when F + E(c) < s, no     k-induction  none   pass                6
                          run for a refusal, victim classes,
                          admission alone
-   fit_decide_reach      A refusal for want of room and a run      reach        24     reached at step 22  14
+   fit_decide_reach      A refusal for want of room and a run      reach        24     reached at step 22  18
                          start
    fit_run               Unlinks only for a request, confirmed     k-induction  none   pass                1
                          only in a run, lower victims, the run
                          ends on the victim that meets the
                          shortfall, pushout alone
-   fit_run_reach         A run ending on its second victim and an  reach        16     reached at step 12  2
+   fit_run_reach         A run ending on its second victim and an  reach        16     reached at step 12  1
                          unconfirmed speculative unlink
    fit_counts            Counters within the buffer and equal to   k-induction  none   no answer           \-
                          the ghost sums, against the stand-in,
                          with the lemmas
-   fit_unfit             An arrival that cannot fit is refused,    BMC          22     pass                89
+   fit_unfit             An arrival that cannot fit is refused,    BMC          22     pass                138
                          against the stand-in
-   fit_keeps             A refused arrival evicts nothing,         BMC          38     pass                9
+   fit_keeps             A refused arrival evicts nothing,         BMC          38     pass                10
                          evictions only for an arrival
-   fit_start             A run starts only when the arrival fits   BMC          23     pass                61
+   fit_start             A run starts only when the arrival fits   BMC          23     pass                78
                          with evictions
-   fit_reach             A refusal and an admission after a run    reach        28     reached at step 27  18
-   progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                13
+   fit_reach             A refusal and an admission after a run    reach        28     reached at step 27  22
+   progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                14
                          quantum 64 bytes (N = 10)
-   progress_queue_2048   Queue bound with refusals, every queue    k-induction  none   pass                23
+   progress_queue_2048   Queue bound with refusals, every queue    k-induction  none   pass                28
                          quantum 2,048 bytes (N = 65)
-   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  17
-   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                390
+   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  21
+   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                477
                          queue manager
-   progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                49
+   progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                66
                          1, each with its refusal term, through
                          refused pops, with the queue manager
-   progress_reach        Waits of class 0 and of audio             reach        30     reached at step 20  11
-   progress_reach_class  A wait of class 0 through a refused pop,  reach        32     reached at step 19  11
+   progress_reach        Waits of class 0 and of audio             reach        30     reached at step 20  14
+   progress_reach_class  A wait of class 0 through a refused pop,  reach        32     reached at step 19  15
                          with audio shaped
    ====================  ========================================  ===========  =====  ==================  =========
 
-The processor seconds in the table add up to 1,463, and ``fit_counts`` adds
-about 840, so the target needs about 38 processor minutes, or about 19 minutes
+The processor seconds in the table add up to 1,821, and ``fit_counts`` adds
+about 840, so the target needs about 44 processor minutes, or about 20 minutes
 of wall time on two cores. ``fit_start`` runs to 23 steps, fewer than the 28 at
 which ``fit_reach`` sees its events, so its depth does not show that it reaches
 a refusal.
