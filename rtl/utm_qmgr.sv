@@ -72,26 +72,30 @@ module utm_qmgr
   logic                       pop_limited;
   logic                       pop_fits;
 
-  // Unlink checks, without and with the pop now in its descriptor cycle
+  // Unlink checks
   queue_t                     unlink_queue;
-  logic                       unlink_after_pop;
   logic                       unlink_tail_match;
   logic                       unlink_accept;
-  logic                       unlink_accept_after_pop;
+
+  // Checks after the other kind of operation, now in its descriptor cycle on the same queue
+  logic                       pop_after_unlink;
+  logic                       unlink_after_pop;
+  logic                       read_after_other;
+  count_t                     read_count;
 
   // Descriptor read in flight
   logic                       stage_valid;
   logic                       stage_unlink;
-  logic                       stage_after_pop;
+  logic                       stage_after_other;
   logic                       stage_allowed;
   logic                       stage_allowed_alone;
-  logic                       stage_allowed_after_pop;
+  logic                       stage_allowed_after;
   logic                       stage_accepted;
   class_t                     stage_class;
   logic                       stage_single;
   logic                       stage_single_alone;
-  logic                       stage_single_after_pop;
-  logic                       stage_popped;
+  logic                       stage_single_after;
+  logic                       stage_other_done;
   queue_t                     stage_queue;
   logic       [NumQueues-1:0] stage_select;
   cell_t                      stage_first;
@@ -136,12 +140,15 @@ module utm_qmgr
       (pop_queue == cls.walk_queue || pop_queue == cls.walk_queue + 1'b1);
 
   // The hold arrives late from admission, so it only gates the link at the end.
-  // An unlink waits only for another unlink of its queue, and never for a pop.
+  // An unlink waits only for another unlink of its queue, and a pop only for a
+  // pop of its queue, so a pushout run that unlinks every second cycle leaves
+  // a pop of its queue the cycles in between.
   assign link_ready = qlink.valid && write_room && !(busy && (busy_queue == link_queue));
   assign link_class = cls.queue_class[link_queue];
   assign link_blocked = cls.link_hold[link_class];
   assign link_eligible = link_ready && !link_blocked;
-  assign pop_eligible = pop.valid && !(busy && (busy_queue == pop_queue)) && !pop_guarded;
+  assign pop_eligible = pop.valid && !(busy && !stage_unlink && (busy_queue == pop_queue)) &&
+      !pop_guarded;
   assign unlink_eligible = unlink.valid && !(busy && stage_unlink && (busy_queue == unlink_queue));
 
   // Unlink first, then pop and link in turn
@@ -210,13 +217,17 @@ module utm_qmgr
 
   assign pop_cells = cells_of(head_length[pop_queue]);
 
-  // Unlink check. A pop in its descriptor cycle on the same queue moves only
-  // the head, unless it takes the last packet, so we keep both outcomes and
-  // pick one with the pop's result in the next cycle.
-  assign unlink_after_pop = stage_valid && !stage_unlink && (stage_queue == unlink_queue);
   assign unlink_tail_match = tail[unlink_queue] == unlink.victim;
   assign unlink_accept = nonempty[unlink_queue] && unlink_tail_match;
-  assign unlink_accept_after_pop = (pkt_count[unlink_queue] > count_t'(1)) && unlink_tail_match;
+
+  // A pop and an unlink of one queue in consecutive cycles. The one in its
+  // descriptor cycle moves only its own end, unless it takes the last packet,
+  // so the later one keeps both outcomes and picks one with the earlier one's
+  // strobe in its own descriptor cycle.
+  assign pop_after_unlink = stage_valid && stage_unlink && (stage_queue == pop_queue);
+  assign unlink_after_pop = stage_valid && !stage_unlink && (stage_queue == unlink_queue);
+  assign read_after_other = read_pick_pop ? pop_after_unlink : unlink_after_pop;
+  assign read_count = read_pick_pop ? pkt_count[pop_queue] : pkt_count[unlink_queue];
 
   // The read is issued before any check, and a refused operation ignores its data
   assign read_valid = pop_go || unlink_go;
@@ -240,7 +251,7 @@ module utm_qmgr
     // Loaded for any candidate, and used only while stage_valid
     if (read_candidate) begin
       stage_unlink <= !read_pick_pop;
-      stage_after_pop <= !read_pick_pop && unlink_after_pop;
+      stage_after_other <= read_after_other;
       stage_queue <= read_pick_pop ? pop_queue : unlink_queue;
       for (int q = 0; q < NumQueues; q++) begin
         stage_select[q] <= (read_pick_pop ? pop_queue : unlink_queue) == queue_t'(q);
@@ -249,10 +260,9 @@ module utm_qmgr
       stage_length <= read_pick_pop ? head_length[pop_queue] : tail_length[unlink_queue];
       stage_cells <= read_pick_pop ? pop_cells : cells_of(tail_length[unlink_queue]);
       stage_allowed_alone <= read_pick_pop ? nonempty[pop_queue] : unlink_accept;
-      stage_allowed_after_pop <= unlink_accept_after_pop;
-      stage_single_alone      <= read_pick_pop ? (pkt_count[pop_queue] == count_t'(1)) :
-                                                 (pkt_count[unlink_queue] == count_t'(1));
-      stage_single_after_pop <= pkt_count[unlink_queue] == count_t'(2);
+      stage_allowed_after <= (read_count > count_t'(1)) && (read_pick_pop || unlink_tail_match);
+      stage_single_alone <= read_count == count_t'(1);
+      stage_single_after <= read_count == count_t'(2);
       stage_forward_data[0] <= forward_data[0];
       stage_forward_data[1] <= forward_data[1];
       stage_forward_mask[0] <= forward_mask[0];
@@ -260,10 +270,11 @@ module utm_qmgr
     end
   end
 
-  // The pop that was in its descriptor cycle when the unlink was taken, as strobed now
-  assign stage_popped  = stage_after_pop && qstate.pop_done;
-  assign stage_allowed = stage_popped ? stage_allowed_after_pop : stage_allowed_alone;
-  assign stage_single  = stage_popped ? stage_single_after_pop : stage_single_alone;
+  // The operation that was in its descriptor cycle when this one was taken, as strobed now
+  assign stage_other_done = stage_after_other &&
+      (stage_unlink ? qstate.pop_done : qstate.unlink_done);
+  assign stage_allowed = stage_other_done ? stage_allowed_after : stage_allowed_alone;
+  assign stage_single = stage_other_done ? stage_single_after : stage_single_alone;
 
   // Pop slack check. Admission's slack does not yet hold a limited pop that we
   // took last cycle, so we take that one out here from our own copy, which
