@@ -69,17 +69,20 @@ module utm_qmgr_wbuf #(
   assign ram_wr_mask = entry_mask[read_ptr];
 
   // The count's sums are made from the register alone, and the pushes and the
-  // drain, which come late, pick one
+  // drain, which come late, pick one. The drain is the latest of them, so it
+  // makes the last pick rather than feeding a sum of the three.
   logic [CountWidth-1:0] count_next;
 
   always_comb begin
-    logic [CountWidth-1:0] count_step[4];
-    logic [1:0] step;
-    for (int i = 0; i < 4; i++) begin
-      count_step[i] = count + CountWidth'(i) - 1'b1;
+    logic [CountWidth-1:0] count_kept[3];
+    logic [CountWidth-1:0] count_drained[3];
+    logic [1:0] pushes;
+    for (int i = 0; i < 3; i++) begin
+      count_kept[i] = count + CountWidth'(i);
+      count_drained[i] = count + CountWidth'(i) - 1'b1;
     end
-    step = 2'(push_valid[0]) + 2'(push_valid[1]) + 2'(!drain);
-    count_next = count_step[step];
+    pushes = push_valid[1] ? 2'd2 : {1'b0, push_valid[0]};
+    count_next = drain ? count_drained[pushes] : count_kept[pushes];
   end
 
   always_ff @(posedge clk) begin
