@@ -33,11 +33,6 @@ module utm_sched
   logic [1:0] apply_hold;
   logic go;
 
-  // Evicted queue
-  logic evicted_valid;
-  queue_t evicted_queue;
-  logic ready_evicted;
-
   // Refused queues
   logic [NumQueues-1:0] blocked;
   logic [NumQueues-1:0] usable;
@@ -256,24 +251,11 @@ module utm_sched
     end
   end
 
-  // The ready pick lags the queue state by two cycles, so an eviction can empty
-  // its queue under it. We hold pops of that queue for those two cycles.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      evicted_valid <= 1'b0;
-      evicted_queue <= '0;
-    end else begin
-      evicted_valid <= qstate.unlink_done;
-      evicted_queue <= qstate.unlink_queue;
-    end
-  end
-
-  assign ready_evicted = (qstate.unlink_done && (qstate.unlink_queue == ready_queue)) ||
-      (evicted_valid && (evicted_queue == ready_queue));
-
-  // Decision
+  // Decision. The ready pick lags the queue state by two cycles, so an
+  // eviction can empty the picked queue under it. Its pop is then refused
+  // like any pop of a packet that an eviction took first, and we decide again.
   assign go = (state == Idle) && next.req && armed && (settle == '0) && (apply_hold == '0) &&
-      !cfg.egr_pending && ready_valid && !ready_evicted;
+      !cfg.egr_pending && ready_valid;
 
   assign pop.valid = go || (state == Offer);
   assign pop.queue = ready_queue;

@@ -13,6 +13,8 @@ module utm_sched_sva
     input logic                                pop_done,
     input logic                                pop_accepted,
     input logic                                egr_pending,
+    input logic                                unlink_done,
+    input queue_t                              unlink_queue,
     input logic                                egr_apply,
     input len_t                                head_length   [ NumQueues],
     input class_t                              queue_class   [ NumQueues],
@@ -220,10 +222,28 @@ module utm_sched_sva
   a_pop_on_request :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> req);
 
-  // A new decision takes a non-empty queue with a positive deficit
+  // A new decision takes a non-empty queue with a positive deficit, or a queue
+  // that an eviction strobed in this cycle or the one before may have emptied
+  // under the pick
+  logic evicted_before;
+  queue_t evicted_queue_before;
+  logic pick_evicted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evicted_before <= 1'b0;
+    end else begin
+      evicted_before <= unlink_done;
+    end
+    evicted_queue_before <= unlink_queue;
+  end
+
+  assign pick_evicted = (unlink_done && (unlink_queue == pop_queue)) ||
+      (evicted_before && (evicted_queue_before == pop_queue));
+
   a_pop_positive :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid && !offered |->
-      usable[pop_queue] && (queue_deficit[pop_queue] > 0));
+      (usable[pop_queue] || pick_evicted) && (queue_deficit[pop_queue] > 0));
 
   // The debits are formed ahead of the outcome from the debit of the packet,
   // which changes when a pop is taken, and from the configuration, which
@@ -253,6 +273,8 @@ bind utm_sched utm_sched_sva u_sched_sva (
     .pop_done      (pop.done),
     .pop_accepted  (pop.accepted),
     .egr_pending   (cfg.egr_pending),
+    .unlink_done   (qstate.unlink_done),
+    .unlink_queue  (qstate.unlink_queue),
     .egr_apply     (cfg.egr_apply),
     .head_length   (qstate.head_length),
     .queue_class   (cls.queue_class),
