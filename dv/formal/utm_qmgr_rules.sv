@@ -117,7 +117,7 @@ module utm_qmgr_rules
       ((pop.queue == cls.walk_queue) || (pop.queue == cls.walk_queue + 1'b1));
   assign link_eligible = qlink.valid && !cls.link_hold[cls.queue_class[qlink.queue]] &&
       !(busy && (stage_queue == qlink.queue));
-  assign pop_eligible = pop.valid && !pop_guarded && !(busy && (stage_queue == pop.queue));
+  assign pop_eligible = pop.valid && !pop_guarded && !(busy && !stage_unlink && (stage_queue == pop.queue));
   assign unlink_eligible = unlink.valid && !(busy && stage_unlink && (stage_queue == unlink.queue));
 
   // Queue registers one cycle on. A removal that leaves two or more packets
