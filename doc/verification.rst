@@ -541,14 +541,21 @@ runs build the same testbench at the formal size.
    qmgr_unit             The buffer and queue managers: a link beside a pop, unlink  every outcome in issue order
                          races, reads of descriptors still in the write buffer,      against the model, every cell free
                          evictions behind a link, unconfirmed unlinks, an unlink     or in one queued packet after each
-                         behind a pop, the walk guard, a queue's class moved         phase
-                         between a pop's grant and its check, limited pops of two
-                         queues back to back with a slack of exactly both and one
-                         cell less, a negative slack, the free list refilled by
-                         splices, every splice queue filled, five mixes of random
-                         traffic, a reset in traffic
+                         behind a pop, a pop behind an unlink of one to three        phase, the wait of every offered
+                         packets (confirmed, unconfirmed, with a stale victim,       pop, at least one pop right behind
+                         under a slack that fits and one a cell short) and between   an eviction in each mix meant to
+                         two unlinks, a pop offered at each cycle of a run of        make them
+                         unlinks every second cycle with links competing, the walk
+                         guard, a queue's class moved between a pop's grant and its
+                         check, limited pops of two queues back to back with a
+                         slack of exactly both and one cell less, a negative slack,
+                         the free list refilled by splices, every splice queue
+                         filled, six mixes of random traffic, most with pops right
+                         behind an eviction from their queue and one with unlinks
+                         no closer than pushout makes them, a reset in traffic
    qmgr_unit_small       The same at the formal size                                 as above
-   qmgr_unit_evictions   The evictions behind a link alone                           as above
+   qmgr_unit_evictions   The evictions behind a link alone, each also with a pop of  as above, and at least one pop
+                         the head right behind the second eviction                   right behind an eviction
    reset_defaults        ``utm_top`` leaving reset with idle inputs                  active and shadow configuration
                                                                                      agree, no COMMIT pending
    reset_defaults_small  The same at the formal size                                 as above

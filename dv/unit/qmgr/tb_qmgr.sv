@@ -14,6 +14,7 @@ module tb;
   localparam int SpliceChains = (NumCells >= 64) ? 8 : 4;
   localparam int SpliceStall = 20;
   localparam int MinSpliceHold = 4;
+  localparam int PopHoldLimit = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -140,6 +141,31 @@ module tb;
   int count_guarded_pops;
   int count_unconfirmed;
 
+  // Pop and unlink judged in this cycle, for a pop offered in the same cycle
+  bit ahead_valid;
+  int ahead_queue;
+  bit behind_valid;
+  int behind_queue;
+  bit behind_evicted;
+  bit behind_emptied;
+  bit unlink_before;
+
+  // Pops taken right behind an unlink of their queue
+  int count_pops_behind_unlink;
+  int count_pops_behind_eviction;
+  int count_pops_behind_last;
+
+  // Wait of the offered pop, counted outside the walk guard
+  bit pop_waiting;
+  int pop_wait_queue;
+  int pop_wait;
+  int pop_wait_behind;
+  bit pop_wait_close;
+  bit pop_wait_reported;
+  int longest_pop_wait;
+  int count_pop_waits;
+  int count_pop_waits_close;
+
   // Marks expected
   bit writing_valid;
   cell_t writing_first;
@@ -216,6 +242,9 @@ module tb;
   int pushout_gap;
   bit pushout_confirm;
   int spec_rate;
+  int follow_rate;
+  int own_rate;
+  bit unlink_pace;
   Packet victims[$];
 
   // Drive every input to its idle value
@@ -282,6 +311,10 @@ module tb;
     slack_timer = 0;
     pop_checking = 0;
     unlink_checking = 0;
+    ahead_valid = 0;
+    behind_valid = 0;
+    unlink_before = 0;
+    pop_waiting = 0;
     walk_guard = 0;
     walk_queue = 0;
     guard_step = 0;
@@ -351,6 +384,7 @@ module tb;
     if (taken > 1) fail("more than one queue operation taken in one cycle");
 
     // The pop taken last cycle goes first, as no other operation can reach its queue
+    ahead_valid = 0;
     if (pop_checking) begin
       Expectation e = new();
       int q = pop_checking_queue;
@@ -373,6 +407,8 @@ module tb;
       e.view = queues.view(q);
       pop_expect.push_back(e);
       pop_checking = 0;
+      ahead_valid  = 1;
+      ahead_queue  = q;
     end
     apply_unlink();
 
@@ -429,6 +465,14 @@ module tb;
       pop_checking_queue = seen.pop_queue;
     end
 
+    if (seen.pop && behind_valid && seen.pop_queue == behind_queue) begin
+      count_pops_behind_unlink++;
+      if (behind_evicted) count_pops_behind_eviction++;
+      if (behind_emptied) count_pops_behind_last++;
+    end
+    check_pop_wait();
+    unlink_before = seen.unlink;
+
     if (seen.pop && seen.walk_guard &&
         (seen.pop_queue == seen.walk_queue || seen.pop_queue == (seen.walk_queue + 1) % NumQueues))
       fail($sformatf(
@@ -449,6 +493,7 @@ module tb;
     Expectation e = new();
     int q = unlink_checking_queue;
     bit holds;
+    behind_valid = 0;
     if (!unlink_checking) begin
       if (seen.unlink_asked && !seen.unlink) fail("unlink request not taken");
       return;
@@ -468,11 +513,82 @@ module tb;
     e.view = queues.view(q);
     unlink_expect.push_back(e);
     unlink_checking = 0;
+    behind_valid = 1;
+    behind_queue = q;
+    behind_evicted = e.accepted;
+    behind_emptied = e.accepted && queues.size(q) == 0;
 
     // Only an unlink of the same queue that takes effect may hold the next one back
     holds = e.accepted && seen.unlink_queue == q;
     if (seen.unlink_asked && !seen.unlink && !holds)
       fail($sformatf("unlink of queue %0d not taken", seen.unlink_queue));
+  endfunction
+
+  // An offered pop waits only while an unlink or a link is taken in its cycle,
+  // the walk guard covers its queue, dequeue holds two packets, or a pop of its
+  // queue is in its descriptor cycle, accepted or not. Counted without the
+  // last three, it is taken within PopHoldLimit cycles, as long as no two
+  // unlinks are taken back to back, which pushout never does but the agents may.
+  function automatic void check_pop_wait();
+    bit guarded = seen.walk_guard && (seen.pop_queue == seen.walk_queue ||
+                                      seen.pop_queue == (seen.walk_queue + 1) % NumQueues);
+    bit fresh = !pop_waiting || seen.pop_queue != pop_wait_queue;
+    bit pop_ahead = ahead_valid && ahead_queue == seen.pop_queue;
+
+    // Dequeue takes two packets at most. A packet counts from the cycle after
+    // its pop through the cycle of its release, and a refused pop counts too.
+    bit dequeue_full = reading_set.size() + pop_expect.size() >= 2;
+
+    if (!seen.pop_asked) begin
+      pop_waiting = 0;
+      return;
+    end
+    if (fresh) begin
+      pop_waiting = 1;
+      pop_wait_queue = seen.pop_queue;
+      pop_wait = 0;
+      pop_wait_behind = 0;
+      pop_wait_close = 0;
+      pop_wait_reported = 0;
+    end else if (seen.unlink && unlink_before) begin
+      pop_wait_close = 1;
+    end
+
+    if (seen.pop) begin
+      pop_waiting = 0;
+      if (pop_wait == 0) return;
+      count_pop_waits++;
+      if (pop_wait_close) count_pop_waits_close++;
+      else if (pop_wait > longest_pop_wait) longest_pop_wait = pop_wait;
+      return;
+    end
+    if (guarded || dequeue_full || pop_ahead) return;
+    pop_wait++;
+    if (behind_valid && behind_evicted && behind_queue == seen.pop_queue) pop_wait_behind++;
+
+    if (!seen.unlink && !seen.link && !pop_wait_reported) begin
+      pop_wait_reported = 1;
+      if (behind_valid && behind_evicted && behind_queue == seen.pop_queue)
+        fail($sformatf(
+             "pop of queue %0d held in the descriptor cycle of an eviction from its queue",
+             seen.pop_queue
+             ));
+      else
+        fail($sformatf(
+             "pop of queue %0d held with no unlink or link taken, outside the walk guard",
+             seen.pop_queue
+             ));
+    end
+    if (pop_wait > PopHoldLimit && !pop_wait_close && !pop_wait_reported) begin
+      pop_wait_reported = 1;
+      fail($sformatf(
+           "pop of queue %0d held for %0d cycles outside the walk guard, more than %0d, %0d of them in the descriptor cycle of an eviction from its queue",
+           seen.pop_queue,
+           pop_wait,
+           PopHoldLimit,
+           pop_wait_behind
+           ));
+    end
   endfunction
 
   // Splices and releases taken in the last cycle
@@ -840,7 +956,10 @@ module tb;
     if (!scheduler_active) begin
       bit room = (deq_list.size() + outstanding) < 2;
       if (rng.chance(pop_wait_done)) room = room && (outstanding == 0);
-      if (room && rng.chance(pop_rate)) begin
+      if (room && seen.unlink && rng.chance(follow_rate)) begin
+        scheduler_active = 1;
+        scheduler_queue  = seen.unlink_queue;
+      end else if (room && rng.chance(pop_rate)) begin
         scheduler_active = 1;
         scheduler_queue  = pick_queue();
       end
@@ -888,7 +1007,7 @@ module tb;
             unlink_rate
         )) begin
       pushout_active = 1;
-      pushout_queue = pick_queue();
+      pushout_queue = (scheduler_active && rng.chance(own_rate)) ? scheduler_queue : pick_queue();
       pushout_victim = rng.chance(stale_rate) ? cell_t'(rng.below(NumCells)) :
           qstate.tail[pushout_queue];
       pushout_confirm = rng.chance(spec_rate) ? rng.chance(50) : 1'b1;
@@ -917,9 +1036,10 @@ module tb;
       deq_releasing  = 0;
       deq_read_index = 0;
     end
+    // Paced as pushout, the next unlink comes no earlier than this one's answer
     if (seen.unlink) begin
       pushout_active = 0;
-      pushout_gap = rng.below(2);
+      pushout_gap = rng.below(2) + int'(unlink_pace);
     end
     if (seen.splice[2]) void'(victims.pop_front());
   endfunction
@@ -1109,10 +1229,18 @@ module tb;
   endtask
 
   task automatic random_traffic(string label, int cycles);
+    int behind = count_pops_behind_eviction;
     agents_on = 1;
     step(cycles);
     quiesce(label);
     agents_on = 0;
+    behind = count_pops_behind_eviction - behind;
+    $display("%s: %0d pops right behind an eviction from their queue", label, behind);
+    if (follow_rate > 0 && behind == 0)
+      fail($sformatf("%s: no pop was taken right behind an eviction from its queue", label));
+    follow_rate = 0;
+    own_rate = 0;
+    unlink_pace = 0;
   endtask
 
   // Reads and releases of what dequeue holds, then the agents settle
@@ -1484,6 +1612,12 @@ module tb;
            ));
   endtask
 
+  // A pop that must be taken in its first cycle, driven on if it is not
+  task automatic pop_at_once(int q, string what);
+    pop_once(q, 1, what);
+    if (!seen.pop) pop_now(q);
+  endtask
+
   task automatic unlink_once(int q, cell_t victim, string what);
     begin_cycle();
     drive_unlink(q, victim);
@@ -1524,10 +1658,13 @@ module tb;
     if (!seen.link) fail("link behind an unconfirmed unlink held back");
     step(4);
 
-    // Confirmed: the pop of the same queue waits one cycle
+    // Confirmed: the pop of the same queue is taken in the next cycle and takes
+    // the head of what the unlink leaves
     unlink_once(q, qstate.tail[q], "confirmed");
-    pop_once(q, 0, "pop behind a confirmed unlink");
-    pop_now(q);
+    pop_at_once(q, "pop behind a confirmed unlink");
+    step(4);
+    if (qstate.pkt_count[q] != count_t'(1))
+      fail("confirmed unlink and pop leave other than one packet");
     settle_directed("unlink confirm");
   endtask
 
@@ -1563,6 +1700,182 @@ module tb;
     slack_active = 0;
     if (qstate.pkt_count[q] != '0) fail("unlink behind a refused pop left the packet");
     settle_directed("unlink behind a refused pop");
+  endtask
+
+  // Pops right behind an unlink of their queue, judged after it
+  task automatic test_pop_after_unlink();
+    int q = 1 % NumQueues;
+    int short_cells = int'(cells_of(len_t'(256)));
+    cell_t victim;
+    cell_t first;
+    cell_t last;
+
+    // One to three packets, the tail unlinked one cycle before the pop of the head
+    for (int count = 1; count <= 3; count++) begin
+      for (int i = 0; i < count; i++) add_packet(q, len_t'(64 + 200 * i));
+      step(2);
+      unlink_once(q, qstate.tail[q], "eviction ahead of a pop");
+      pop_at_once(q, "pop behind an eviction");
+      step(4);
+      if (qstate.pkt_count[q] != count_t'((count > 2) ? count - 2 : 0))
+        fail($sformatf(
+             "pop behind an eviction of %0d packets leaves %0d", count, qstate.pkt_count[q]));
+      settle_directed("pop behind an eviction");
+    end
+
+    // The same behind an unlink that is not confirmed, so the tail stays
+    for (int count = 1; count <= 3; count++) begin
+      for (int i = 0; i < count; i++) add_packet(q, len_t'(64 + 200 * i));
+      step(2);
+      directed_confirm = 0;
+      unlink_once(q, qstate.tail[q], "unconfirmed unlink ahead of a pop");
+      directed_confirm = 1;
+      pop_at_once(q, "pop behind an unconfirmed unlink");
+      step(4);
+      if (qstate.pkt_count[q] != count_t'(count - 1))
+        fail(
+            $sformatf(
+            "pop behind an unconfirmed unlink of %0d packets leaves %0d", count, qstate.pkt_count[q]
+            ));
+      settle_directed("pop behind an unconfirmed unlink");
+    end
+
+    // The same behind a stale victim, the tail moved on by a link
+    for (int count = 1; count <= 3; count++) begin
+      for (int i = 0; i < count; i++) add_packet(q, len_t'(64 + 200 * i));
+      make_packet(len_t'(128), first, last);
+      step(2);
+      victim = qstate.tail[q];
+      link_now(q, first, last, len_t'(128));
+      unlink_once(q, victim, "stale unlink ahead of a pop");
+      pop_at_once(q, "pop behind a stale unlink");
+      step(4);
+      if (qstate.pkt_count[q] != count_t'(count))
+        fail($sformatf(
+             "pop behind a stale unlink of %0d packets leaves %0d", count, qstate.pkt_count[q]));
+      settle_directed("pop behind a stale unlink");
+    end
+
+    // A limited pop behind an eviction, with the slack of the head's cells and one less
+    for (int short_by = 0; short_by < 2; short_by++) begin
+      add_packet(q, len_t'(256));
+      add_packet(q, len_t'(64));
+      step(2);
+      slack_active = 1;
+      slack_class = int'(queue_class[q]) + 1;
+      slack_register = short_cells - short_by;
+      slack_true = slack_register;
+      unlink_once(q, qstate.tail[q], "eviction ahead of a limited pop");
+      pop_at_once(q, "limited pop behind an eviction");
+      step(4);
+      slack_active = 0;
+      if (qstate.pkt_count[q] != count_t'(short_by))
+        fail($sformatf(
+             "limited pop of %0d cells behind an eviction %0s with %0d cells of slack",
+             short_cells,
+             short_by ? "taken" : "refused",
+             short_cells - short_by
+             ));
+      settle_directed("limited pop behind an eviction");
+    end
+
+    // Unlink, pop and unlink of one queue in three cycles in a row. With two
+    // packets the second unlink names the head, which the pop takes first.
+    for (int count = 2; count <= 4; count++) begin
+      cell_t second;
+      bit popped;
+      for (int i = 0; i < count; i++) add_packet(q, len_t'(64 + 128 * i));
+      step(2);
+      second = queues.lists[q][count-2].first;
+      unlink_once(q, queues.tail(q).first, "first unlink of a chain");
+      pop_once(q, 1, "pop inside a chain of unlinks");
+      popped = seen.pop;
+
+      // A pop that was not taken stays offered beside the second unlink
+      begin_cycle();
+      drive_unlink(q, second);
+      if (!popped) drive_pop(q);
+      end_cycle();
+      if (!seen.unlink) fail("second unlink of a chain not taken at once");
+      if (!popped) pop_now(q);
+      step(4);
+      if (qstate.pkt_count[q] != count_t'((count > 3) ? count - 3 : 0))
+        fail($sformatf("unlink, pop and unlink of %0d packets leave %0d", count, qstate.pkt_count[q]
+             ));
+      settle_directed("unlink, pop and unlink");
+    end
+  endtask
+
+  // Unlinks of one queue every second cycle, as a pushout run makes them, with
+  // links into another queue offered and a pop of the evicted queue first
+  // offered at each cycle of the run. Links are offered from the first cycle,
+  // the second, or the pop's own cycle.
+  task automatic test_pop_hold_bound();
+    int q = 2 % NumQueues;
+    int r = 3 % NumQueues;
+    int victims = (NumCells >= 64) ? 10 : 5;
+    int run = 2 * victims - 1;
+    int longest = 0;
+
+    for (int link_start = 0; link_start < 3; link_start++) begin
+      for (int offset = 0; offset < run - PopHoldLimit; offset++) begin
+        cell_t tails[$];
+        cell_t link_first[$];
+        cell_t link_last[$];
+        int first_link = (link_start < 2) ? link_start : offset;
+        int waited = -1;
+
+        for (int i = 0; i < victims + 2; i++) add_packet(q, len_t'(64));
+        for (int i = 0; i <= victims; i++) begin
+          cell_t first;
+          cell_t last;
+          make_packet(len_t'(64), first, last);
+          link_first.push_back(first);
+          link_last.push_back(last);
+        end
+        step(2);
+        for (int i = 0; i < victims; i++) tails.push_back(queues.lists[q][victims+1-i].first);
+
+        // The pop is offered on past the run until it is taken
+        for (int cycle = 0; cycle < run || (waited < 0 && cycle < run + 100); cycle++) begin
+          bit unlinking = cycle < run && (cycle % 2) == 0;
+          begin_cycle();
+          if (unlinking) drive_unlink(q, tails[cycle/2]);
+          if (cycle >= first_link && link_first.size() != 0)
+            drive_link(r, link_first[0], link_last[0], len_t'(64));
+          if (cycle >= offset && waited < 0) drive_pop(q);
+          end_cycle();
+          if (unlinking && !seen.unlink)
+            fail($sformatf("unlink %0d of a run delayed by a pop or a link", cycle / 2));
+          if (seen.link) begin
+            void'(link_first.pop_front());
+            void'(link_last.pop_front());
+          end
+          if (seen.pop) waited = cycle - offset;
+        end
+
+        if (waited < 0) begin
+          fail("pop beside a run of unlinks never taken");
+          pop_now(q);
+        end else if (waited > PopHoldLimit)
+          fail($sformatf(
+               "pop offered in cycle %0d of a run of unlinks, links from cycle %0d, taken %0d cycles later",
+               offset,
+               first_link,
+               waited
+               ));
+        if (waited > longest) longest = waited;
+
+        while (link_first.size() != 0) begin
+          link_now(r, link_first[0], link_last[0], len_t'(64));
+          void'(link_first.pop_front());
+          void'(link_last.pop_front());
+        end
+        settle_directed("pop beside a run of unlinks");
+      end
+    end
+    $display("pop beside a run of %0d unlinks: taken at most %0d cycles after it was offered",
+             victims, longest);
   endtask
 
   task automatic test_unlink_priority();
@@ -1940,40 +2253,45 @@ module tb;
   // evict the new packet and then the old tail while that write is still
   // queued, behind 0 to 3 links into other queues and after 0 to 3 idle
   // cycles, so the old tail is read in every position of the write queue.
+  // Each case runs again with a pop of the head right behind the second
+  // eviction, which reads the head while those writes drain.
   task automatic test_evict_behind_link();
     int q = 1 % NumQueues;
     int others[3];
     for (int i = 0; i < 3; i++) others[i] = (q + 1 + i) % NumQueues;
 
-    for (int ahead = 0; ahead < 4; ahead++) begin
-      for (int gap = 0; gap < 4; gap++) begin
-        cell_t tail_first;
-        cell_t new_first;
-        cell_t new_last;
-        cell_t other_first[3];
-        cell_t other_last [3];
+    for (int popping = 0; popping < 2; popping++) begin
+      for (int ahead = 0; ahead < 4; ahead++) begin
+        for (int gap = 0; gap < 4; gap++) begin
+          cell_t tail_first;
+          cell_t new_first;
+          cell_t new_last;
+          cell_t other_first[3];
+          cell_t other_last [3];
 
-        add_packet(q, len_t'(200));
-        add_packet(q, len_t'(130));
-        for (int i = 0; i < ahead; i++) begin
-          add_packet(others[i], len_t'(64));
-          make_packet(len_t'(64), other_first[i], other_last[i]);
+          add_packet(q, len_t'(200));
+          add_packet(q, len_t'(130));
+          for (int i = 0; i < ahead; i++) begin
+            add_packet(others[i], len_t'(64));
+            make_packet(len_t'(64), other_first[i], other_last[i]);
+          end
+          make_packet(len_t'(64), new_first, new_last);
+          step(8);
+          tail_first = queues.tail(q).first;
+
+          for (int i = 0; i < ahead; i++) begin
+            link_now(others[i], other_first[i], other_last[i], len_t'(64));
+          end
+          link_now(q, new_first, new_last, len_t'(64));
+          unlink_now(q, new_first);
+          step(gap);
+          unlink_now(q, tail_first);
+          if (popping) pop_at_once(q, "pop behind an eviction behind a link");
+          step(6);
+
+          quiesce_reads("evict behind link");
+          empty_queues();
         end
-        make_packet(len_t'(64), new_first, new_last);
-        step(8);
-        tail_first = queues.tail(q).first;
-
-        for (int i = 0; i < ahead; i++) begin
-          link_now(others[i], other_first[i], other_last[i], len_t'(64));
-        end
-        link_now(q, new_first, new_last, len_t'(64));
-        unlink_now(q, new_first);
-        step(gap);
-        unlink_now(q, tail_first);
-        step(6);
-
-        quiesce_reads("evict behind link");
-        empty_queues();
       end
     end
   endtask
@@ -1996,6 +2314,8 @@ module tb;
     if ($test$plusargs("evictions")) begin
       test_evict_behind_link();
       count_cells("evictions");
+      report();
+      check_pops_behind();
       if (errors == 0) $display("TEST PASSED after %0d cycles", cycle_count);
       else $display("TEST FAILED with %0d errors", errors);
       $finish;
@@ -2007,6 +2327,8 @@ module tb;
     test_evict_behind_link();
     test_unlink_confirm();
     test_unlink_after_pop();
+    test_pop_after_unlink();
+    test_pop_hold_bound();
     test_unlink_priority();
     test_walk_guard();
     test_class_at_check();
@@ -2017,11 +2339,13 @@ module tb;
 
     spec_rate = 30;
     set_rates(50, 80, 5, 40, 50, 30, 20, 70, 10, 1, 1, 10);
-    guard_rate = 10;
+    guard_rate  = 10;
+    follow_rate = 20;
     random_traffic("mixed", 12000);
     count_cells("mixed");
 
     set_rates(100, 100, 2, 60, 0, 50, 10, 100, 0, 0, 2, 5);
+    follow_rate = 20;
     random_traffic("busy", 12000);
     count_cells("busy");
 
@@ -2031,19 +2355,32 @@ module tb;
 
     set_rates(90, 60, 20, 10, 100, 60, 40, 30, 40, 2, 3, 20);
     guard_rate = 10;
+    follow_rate = 40;
+    own_rate = 30;
     random_traffic("pushout heavy", 12000);
     count_cells("pushout heavy");
+
+    // Unlinks no closer than pushout makes them, often of the queue of an offered pop
+    set_rates(90, 80, 5, 40, 30, 70, 10, 90, 10, 1, 2, 5);
+    guard_rate = 10;
+    follow_rate = 60;
+    own_rate = 60;
+    unlink_pace = 1;
+    random_traffic("pushout runs", 12000);
+    count_cells("pushout runs");
 
     test_reset_mid_traffic();
 
     for (int q = 0; q < NumQueues; q++) queue_class[q] = class_t'(rng.below(NumClasses));
     set_rates(70, 90, 5, 50, 30, 40, 20, 80, 20, 1, 2, 10);
-    guard_rate = 10;
+    guard_rate  = 10;
+    follow_rate = 20;
     random_traffic("remapped", 12000);
     empty_queues();
     count_cells("final");
 
     report();
+    check_pops_behind();
     if (errors == 0) $display("TEST PASSED after %0d cycles", cycle_count);
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
@@ -2061,6 +2398,17 @@ module tb;
     $display("peak %0d cells queued, %0d cycles with no free cell", peak_queued, count_buffer_full);
     $display("%0d unlinks not confirmed, %0d pops held back by the walk guard", count_unconfirmed,
              count_guarded_pops);
+    $display(
+        "%0d pops right behind an unlink of their queue, %0d behind an eviction, %0d of them at an emptied queue",
+        count_pops_behind_unlink, count_pops_behind_eviction, count_pops_behind_last);
+    $display(
+        "%0d pops waited, longest %0d cycles outside the walk guard; %0d waits beside back-to-back unlinks not bounded",
+        count_pop_waits, longest_pop_wait, count_pop_waits_close);
+  endfunction
+
+  function automatic void check_pops_behind();
+    if (count_pops_behind_eviction == 0)
+      fail("no pop was taken right behind an eviction from its queue");
   endfunction
 
   // A planted fault can fail a check in every cycle, so the run ends at the error limit
