@@ -271,7 +271,12 @@ runs that may have met a pop or a release of the running egress, and
 ``queue_race_cg`` counts the refusals themselves from a monitor bound to the
 queue manager's pop and unlink interfaces. The monitor feeds these two bins
 and the notes of ``storm_egress``, which fails unless both events happen in
-its storms. No check or decision of the model uses it.
+its storms. No check or decision of the model uses it. The walk monitor
+(``utm_tb_walk_cover``) also logs refused pops and the cycles of each
+admission request and its answer for ``pushout_empties_pick``. That test allows
+5 cycles for a refusable pop only as far as the queue manager refused pops in
+the window, and it times each run from the request, which the ports do not
+show. The model still gives every outcome and the most refusals there can be.
 
 Tests
 -----
@@ -448,6 +453,20 @@ under their own names.
                                 2,560-byte arrivals 40 cycles apart, and three 9,216-byte   in that time and 1 for each
                                 arrivals back to back, LOOKAHEAD 0, port shaper off         credit cycle of the model's
                                                                                             deficits, victims of each run
+   pushout_empties_pick         Classes 0 and 1 at reserve 0 and the largest alpha, each    first beat of every class 0
+                                class 0 queue of the reset map holding one, two or three    packet within 16 cycles of its
+                                64-byte packets, class 1 six packets of 1,024 bytes, and    request, plus 5 for each pop
+                                video up to the last free cell. A video arrival then        that the model says may be
+                                evicts 6 or 12 class 0 packets from the tails in turn       refused, up to the number the
+                                while class 0 alone is let out from 4 cycles before its     queue manager refused, and 1
+                                first beat to 8 after, so that a pick meets the eviction    for each credit cycle; every
+                                of its queue's last packet. 24 rounds from reset,           class 0 packet out or pushed
+                                LOOKAHEAD 0, port shaper off, the three-packet rounds at    out, never both, and no drop;
+                                10 Gb/s                                                     each run answered within 3
+                                                                                            cycles plus 2 for each further
+                                                                                            victim and each pop in the run;
+                                                                                            a pop refused on an emptied
+                                                                                            queue
    pause_tx_timing              Audio one cell above and below XOFF 10 and XON 9,           every edge one cycle after the
                                 CLASS_OCCUPANCY read from six cycles before each pause_tx   first cycle of the new
                                 edge to two after it and PAUSE from four before to two      occupancy

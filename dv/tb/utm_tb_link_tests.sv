@@ -3,6 +3,10 @@ package utm_link_test_pkg;
   import utm_pkg::*;
   import utm_tb_pkg::*;
   import utm_env_pkg::*;
+  import utm_test_pkg::answer_t;
+  import utm_test_pkg::answer_log;
+  import utm_test_pkg::refused_log;
+  import utm_test_pkg::log_queue_events;
 
   localparam int LinkVideoClass = 5;
   localparam int LinkVideoQueue = 40;
@@ -531,11 +535,11 @@ package utm_link_test_pkg;
     localparam int OwnBacklog = 950;
     localparam int OwnWatch = 600;
 
-    int own_checked;
-    int own_late;
-    int own_worst;
-    int own_worst_limit;
-    string own_worst_text;
+    int beats_checked;
+    int beats_late;
+    int beats_worst;
+    int beats_worst_limit;
+    string beats_worst_text;
     int round_checked;
     int round_late;
     int round_worst;
@@ -559,51 +563,52 @@ package utm_link_test_pkg;
       return count;
     endfunction
 
-    // One class 0 first beat against the Scheduling decision row
-    function void own_check(utm_env env, int round, utm_packet p, utm_packet prev, const ref utm_packet storm[$],
-                            input longint from);
-      bit classes[NumClasses];
-      bit queues[NumQueues];
-      longint request;
-      longint limit;
-      int credits;
-      int refusals;
-      int wait_cycles;
+    // One class 0 first beat against the Scheduling decision row, given its
+    // request and the credit cycles and refusable pops of its window
+    function void first_beat_check(int round, utm_packet p, utm_packet prev, longint request, int credits,
+                                   int refusals);
+      longint limit = request + DecisionLimit + credits + RefusalCost * refusals;
+      int wait_cycles = int'(p.t_present - request);
       string message;
-      foreach (classes[k]) classes[k] = (k == 0);
-      foreach (queues[q]) queues[q] = (q == OwnQueue);
-      credits = env.model.deficits.decide(0, OwnQueue, p.length, classes, queues, env.model.egress);
-
-      if (prev == null) request = unpaused_from(env, 0, from);
-      else request = request_after(prev, 0);
-      refusals = own_refusals(storm, request, p.t_present);
-      limit = request + DecisionLimit + credits + RefusalCost * refusals;
       if (prev != null) begin
         if (!prev.done) fail($sformatf("%s is presented before the last beat of %s", p.describe(), prev.describe()));
         limit = max2(limit, prev.t_out_last);
       end
       limit += PresentLimit;
 
-      wait_cycles = int'(p.t_present - request);
       round_checked++;
-      own_checked++;
+      beats_checked++;
       if (wait_cycles > round_worst) begin
         round_worst = wait_cycles;
         round_worst_limit = int'(limit - request);
       end
-      if (wait_cycles > own_worst) begin
-        own_worst = wait_cycles;
-        own_worst_limit = int'(limit - request);
-        own_worst_text = $sformatf("round %0d, %s with its request in cycle %0d", round, p.describe(), request);
+      if (wait_cycles > beats_worst) begin
+        beats_worst = wait_cycles;
+        beats_worst_limit = int'(limit - request);
+        beats_worst_text = $sformatf("round %0d, %s with its request in cycle %0d", round, p.describe(), request);
       end
       if (p.t_present > limit) begin
         round_late++;
-        own_late++;
+        beats_late++;
         message = $sformatf("round %0d: %s is presented %0d cycles after the request in cycle %0d, over %0d (%0d credit cycles, %0d refusable pops)",
                             round, p.describe(), wait_cycles, request, limit - request, credits, refusals);
-        if (own_late <= 3) fail(message);
+        if (beats_late <= 3) fail(message);
         else note(message);
       end
+    endfunction
+
+    function void own_check(utm_env env, int round, utm_packet p, utm_packet prev, const ref utm_packet storm[$],
+                            input longint from);
+      bit classes[NumClasses];
+      bit queues[NumQueues];
+      longint request;
+      int credits;
+      foreach (classes[k]) classes[k] = (k == 0);
+      foreach (queues[q]) queues[q] = (q == OwnQueue);
+      credits = env.model.deficits.decide(0, OwnQueue, p.length, classes, queues, env.model.egress);
+      if (prev == null) request = unpaused_from(env, 0, from);
+      else request = request_after(prev, 0);
+      first_beat_check(round, p, prev, request, credits, own_refusals(storm, request, p.t_present));
     endfunction
 
     // Class 0 packets in queue order as they come out, passing over those
@@ -718,14 +723,360 @@ package utm_link_test_pkg;
       if (error_count < error_limit) own_queue_round(env, 1, 20 * CellBytes, 4, 40);
       if (error_count < error_limit) own_queue_round(env, 2, MaxLenBytes, 3, 0);
       note($sformatf("own queue: %0d first beats checked, %0d late, worst %0d cycles from the request against %0d (%s)",
-                     own_checked, own_late, own_worst, own_worst_limit, own_worst_text));
-      if (own_late > 3) fail($sformatf("%0d class 0 first beats in all came after their limit", own_late));
-      if (own_checked == 0) fail("no class 0 first beat was checked");
+                     beats_checked, beats_late, beats_worst, beats_worst_limit, beats_worst_text));
+      if (beats_late > 3) fail($sformatf("%0d class 0 first beats in all came after their limit", beats_late));
+      if (beats_checked == 0) fail("no class 0 first beat was checked");
+    endtask
+
+    // Every class 0 queue of the reset map holds one to three 64-byte packets,
+    // and class 1 holds evictable space that no pop takes, so the slack of a
+    // run stays above the cells of class 0 and refuses no class 0 pop after
+    // the decision. A video arrival then evicts from the class 0 tails in turn
+    // while class 0 is let out around its first beat.
+    localparam int PickQueues = 8;
+    localparam int PickShared = 160;
+    localparam int PickFillerQueue = 8;
+    localparam int PickFillers = 6;
+    localparam int PickFillerLength = 8 * CellBytes;
+    localparam int PickLead = 20;
+    localparam int PickWatch = 3000;
+    localparam int PickQuiet = 100;
+    localparam int PickSlackLow = 1;
+    localparam int RunFirst = 3;
+    localparam int RunFurther = 2;
+
+    int picks_emptied;
+    int picks_in_slack;
+    int picks_unexplained;
+    int runs_checked;
+    int runs_late;
+    int run_worst;
+    int run_worst_limit;
+    int offsets_seen[int];
+
+    // Class 0 queues whose last packet an eviction may take between t0 and
+    // t1 in some branch of the model, among those that the queue round robin
+    // visits from the turn holder up to the chosen queue. A packet ahead of
+    // the victim that is not evicted and whose request comes after the
+    // eviction window keeps its queue from running empty.
+    function int emptying_queues(utm_env env, const ref utm_packet lower[$], const ref longint requests[int],
+                                 input longint t0, longint t1, int turn, int chosen);
+      bit visited[int];
+      bit queues[int];
+      for (int q = turn; q != chosen; q = (q + 1) % PickQueues) visited[q] = 1;
+      foreach (env.model.branches[b]) begin
+        utm_state st = env.model.branches[b];
+        foreach (lower[i]) begin
+          longint t_min;
+          longint t_max;
+          bit last = 1;
+          if (st.status[lower[i].id] != StEvicted || !visited.exists(lower[i].queue) ||
+              queues.exists(lower[i].queue))
+            continue;
+          env.model.eviction_window(st, lower[i].id, t_min, t_max);
+          if (t_max < t0 || t_min > t1) continue;
+          for (int j = 0; j < i; j++)
+            if (lower[j].queue == lower[i].queue && st.status[lower[j].id] != StEvicted &&
+                !(requests.exists(lower[j].id) && requests[lower[j].id] <= t_max))
+              last = 0;
+          if (last) queues[lower[i].queue] = 1;
+        end
+      end
+      return queues.num();
+    endfunction
+
+    // Refused pops that the queue manager took between t0 and t1, with two
+    // cycles either side for the monitor's count of cycles
+    function int refused_between(longint t0, longint t1);
+      int count = 0;
+      foreach (refused_log[r]) if (refused_log[r].taken >= t0 - 2 && refused_log[r].taken <= t1 + 2) count++;
+      return count;
+    endfunction
+
+    // Class 0 first beats in the order they came out. A queue counts for the
+    // credit while a later packet of it still waits, and a queue whose packet
+    // was evicted in the window is left out, which can only raise the credit
+    // cycles that the model counts. The queue served last keeps the turn, and
+    // queue 0 holds it after reset. At LOOKAHEAD 0 dequeue asks again once the
+    // last beat of the packet before is accepted.
+    //
+    // The row counts refused pops, which the ports do not show. We allow the
+    // smaller of the pops that the model says may be refused in the window
+    // and the pops that the queue manager refused there, so the model gives
+    // the most there can be and the monitor the number there were.
+    function void pick_first_beats(utm_env env, int round, const ref utm_packet lower[$],
+                                   const ref utm_packet storm[$], input longint from, longint last_cycle,
+                                   ref longint requests[int], output int allowed, output int seen);
+      utm_packet out[$];
+      allowed = 0;
+      seen = 0;
+      foreach (lower[i]) begin
+        if (!lower[i].seen) continue;
+        if (lower[i].t_present < from) fail($sformatf("%s left while class 0 was paused", lower[i].describe()));
+        else if (lower[i].t_present < last_cycle) out.push_back(lower[i]);
+      end
+      out.sort() with (item.t_present);
+      foreach (out[i]) requests[out[i].id] = (i == 0) ? unpaused_from(env, 0, from) : out[i-1].t_out_last;
+
+      foreach (out[i]) begin
+        bit classes[NumClasses];
+        bit queues[NumQueues];
+        longint request = requests[out[i].id];
+        int credits;
+        int refusable;
+        int refused;
+        foreach (classes[k]) classes[k] = (k == 0);
+        foreach (queues[q]) queues[q] = (q == out[i].queue);
+        for (int j = i + 1; j < out.size(); j++) queues[out[j].queue] = 1;
+        credits = env.model.deficits.decide(0, out[i].queue, out[i].length, classes, queues, env.model.egress);
+        refusable = own_refusals(storm, request, out[i].t_present) +
+            emptying_queues(env, lower, requests, request, out[i].t_present, (i == 0) ? 0 : out[i-1].queue,
+                            out[i].queue);
+        refused = refused_between(request, out[i].t_present);
+        allowed += refusable;
+        seen += refused;
+        first_beat_check(round, out[i], (i == 0) ? null : out[i-1], request, credits,
+                         (refused < refusable) ? refused : refusable);
+      end
+      if (out.size() == 0) fail($sformatf("round %0d: no class 0 packet came out", round));
+    endfunction
+
+    // Pushout run row against the answer that the bound monitor saw. A pop
+    // that may take a chosen packet during the run costs one more victim step.
+    function void pick_run_check(utm_env env, int round, utm_packet video, const ref utm_packet lower[$],
+                                 output string text);
+      utm_state st = env.model.branches[0];
+      answer_t answer;
+      int victims;
+      int pops = 0;
+      int limit;
+      text = "";
+      if (answer_log.size() != 1) begin
+        fail($sformatf("round %0d: the monitor saw %0d admission answers after the arrival, not one", round,
+                       answer_log.size()));
+        return;
+      end
+      answer = answer_log[0];
+      victims = st.run_length.exists(video.id) ? st.run_length[video.id] : 0;
+      if (victims == 0) return;
+      foreach (lower[i])
+        if (lower[i].seen && lower[i].choose_low <= answer.answer + 1 && lower[i].t_present >= answer.request - 1)
+          pops++;
+      limit = RunFirst + RunFurther * (victims - 1 + pops);
+      runs_checked++;
+      if (answer.answer - answer.request > run_worst) begin
+        run_worst = int'(answer.answer - answer.request);
+        run_worst_limit = limit;
+      end
+      text = $sformatf("answered %0d cycles after the request with %0d victims and %0d pops that may meet the run, limit %0d",
+                       answer.answer - answer.request, victims, pops, limit);
+      if (answer.answer - answer.request > limit) begin
+        runs_late++;
+        fail($sformatf("round %0d: %s was answered %0d cycles after its request in cycle %0d, over %0d for %0d victims and %0d pops",
+                       round, video.describe(), answer.answer - answer.request, answer.request, limit, victims,
+                       pops));
+      end
+    endfunction
+
+    // Each refused pop seen at the queue manager, by its cause: a queue that
+    // held no packet but a victim, or the zero slack between the request and
+    // the decision. A packet whose request came after the pop still held its
+    // queue.
+    function void pick_refusals(utm_env env, int round, const ref utm_packet lower[$],
+                                const ref longint requests[int], output int emptied, output int in_slack,
+                                output int other);
+      utm_state st = env.model.branches[0];
+      emptied = 0;
+      in_slack = 0;
+      other = 0;
+      foreach (refused_log[r]) begin
+        int q = refused_log[r].queue;
+        longint t = refused_log[r].taken;
+        bit victim = 0;
+        bit held = 0;
+        foreach (lower[i]) begin
+          longint t_min;
+          longint t_max;
+          if (lower[i].queue != q) continue;
+          if (st.status[lower[i].id] == StEvicted) begin
+            env.model.eviction_window(st, lower[i].id, t_min, t_max);
+            if (t >= t_min - 2 && t <= t_max + 2) victim = 1;
+          end else if (requests.exists(lower[i].id) && requests[lower[i].id] > t) held = 1;
+        end
+        if (victim && !held) emptied++;
+        else if (answer_log.size() > 0 && t >= answer_log[0].request && t <= answer_log[0].request + PickSlackLow)
+          in_slack++;
+        else other++;
+        note($sformatf("round %0d: pop of queue %0d refused, taken in cycle %0d%s", round, q, t,
+                       (victim && !held) ? ", its queue emptied by the run" : ""));
+      end
+    endfunction
+
+    function bit pick_resolved(utm_env env, const ref utm_packet lower[$], input utm_packet video);
+      if (!video.decided) return 0;
+      foreach (lower[i]) begin
+        if (lower[i].done) continue;
+        if (lower[i].seen) return 0;
+        foreach (env.model.branches[b]) if (env.model.branches[b].status[lower[i].id] != StEvicted) return 0;
+      end
+      return 1;
+    endfunction
+
+    // One round: depth packets in each class 0 queue, a video arrival of the
+    // given cells, class 0 let out offset cycles from its first beat
+    task pick_round(utm_env env, int round, int depth, int cells, int offset, int rate);
+      utm_config cfg;
+      utm_packet lower[$];
+      utm_packet storm[$];
+      utm_packet video;
+      utm_state st;
+      longint requests[int];
+      longint from;
+      longint last_cycle;
+      longint settled = Never;
+      int actual;
+      int slack;
+      int evicted = 0;
+      int emptied;
+      int in_slack;
+      int other;
+      string run_text;
+      int unsigned meets_before;
+      int allowed;
+      int seen;
+      round_checked = 0;
+      round_late = 0;
+      round_worst = 0;
+      round_worst_limit = 0;
+      env.reset();
+      cfg = env.shadow.copy();
+      cfg.lookahead = 0;
+      cfg.port_shaped = 0;
+      for (int k = 0; k < 2; k++) begin
+        cfg.klass[k].shaped = 0;
+        cfg.klass[k].reserve = 0;
+        cfg.klass[k].alpha = AlphaMax;
+      end
+      cfg.klass[4].reserve = 0;
+      cfg.klass[4].reserve = NumCells - PickShared - cfg.reserved_total();
+      env.configure(cfg);
+      env.mac.set_rate(rate);
+      env.mac.ready_percent = 100;
+      env.pause.value = 8'hFF;
+      env.cycles(4);
+
+      // Class 0 a layer at a time, class 1, then video up to the last free cell
+      for (int d = 0; d < depth; d++)
+        for (int q = 0; q < PickQueues; q++) lower.push_back(env.packet(q, MinLenBytes));
+      for (int i = 0; i < PickFillers; i++) void'(env.packet(PickFillerQueue + i, PickFillerLength));
+      settle(env, 100);
+      while (utm_test_pkg::free_now(env) > 0 && error_count < error_limit) begin
+        void'(env.packet(LinkVideoQueue + env.rng.range(0, 7),
+                         int'(min2(utm_test_pkg::free_now(env), 16)) * CellBytes));
+        if (utm_test_pkg::free_now(env) <= 0) settle(env, 50);
+      end
+      env.check_registers(0);
+      if (utm_test_pkg::free_now(env) != 0)
+        fail($sformatf("round %0d: the fill left %0d cells of shared space", round, utm_test_pkg::free_now(env)));
+
+      // The arrival, with class 0 let out offset cycles from its first beat
+      answer_log.delete();
+      refused_log.delete();
+      log_queue_events = 1;
+      meets_before = pop_eviction_meets;
+      video = env.packet(LinkVideoQueue, cells * CellBytes);
+      video.gap_before = PickLead;
+      storm.push_back(video);
+      env.cycles(PickLead + offset);
+      from = cycle;
+      env.pause.value = 8'hFE;
+      for (int i = 0; i < PickWatch && error_count < error_limit; i++) begin
+        env.cycles(1);
+        if (settled == Never && pick_resolved(env, lower, video)) settled = cycle;
+        if (cycle >= settled + PickQuiet) break;
+      end
+      if (settled == Never) fail($sformatf("round %0d: class 0 was not resolved %0d cycles after its release", round,
+                                           PickWatch));
+      last_cycle = cycle;
+      log_queue_events = 0;
+      env.mac.set_rate(0);
+      env.pause.value = 8'h00;
+      env.wait_drained();
+      env.check_registers();
+
+      // Outcomes: every class 0 packet leaves or is pushed out, the arrival is
+      // admitted by a run, and nothing is dropped
+      foreach (env.model.branches[b]) begin
+        st = env.model.branches[b];
+        foreach (lower[i]) begin
+          bit pushed = st.status[lower[i].id] == StEvicted;
+          if (lower[i].seen == pushed || !(st.status[lower[i].id] inside {StAdmitted, StEvicted}))
+            fail($sformatf("round %0d: %s has model status %0d and %s", round, lower[i].describe(),
+                           st.status[lower[i].id], lower[i].seen ? "left" : "never left"));
+        end
+        for (int q = 0; q < NumQueues; q++)
+          if (st.dropped[q] != 0) fail($sformatf("round %0d: the model drops %0d packets of queue %0d", round,
+                                                 st.dropped[q], q));
+        if (st.status[video.id] != StAdmitted || !st.run_length.exists(video.id))
+          fail($sformatf("round %0d: %s was not admitted by a run", round, video.describe()));
+      end
+      st = env.model.branches[0];
+      foreach (lower[i]) if (st.status[lower[i].id] == StEvicted) evicted++;
+      slack = video.free_seen + video.evictable_seen - video.cells();
+      if (slack < lower.size())
+        fail($sformatf("round %0d: the slack of %0d cells can refuse a class 0 pop", round, slack));
+
+      // Timing against the Scheduling decision and Pushout run rows
+      pick_first_beats(env, round, lower, storm, from, last_cycle, requests, allowed, seen);
+      pick_run_check(env, round, video, lower, run_text);
+      pick_refusals(env, round, lower, requests, emptied, in_slack, other);
+      picks_emptied += emptied;
+      picks_in_slack += in_slack;
+      picks_unexplained += other;
+      actual = int'(unpaused_from(env, 0, from) - video.t_first);
+      offsets_seen[actual] = 1;
+      note($sformatf({"pick round %0d: %0d per queue, class 0 let out %0d cycles from the first beat of %s, ",
+                      "%0d class 0 packets left and %0d pushed out, %s; refused pops %0d on an emptied queue, ",
+                      "%0d in the zero slack, %0d other, %0d lost to an eviction in the same cycle; refusable ",
+                      "pops %0d by the model and %0d seen in the first beat windows; worst first beat %0d cycles ",
+                      "from the request against %0d"},
+                     round, depth, actual, video.describe(), lower.size() - evicted, evicted, run_text, emptied,
+                     in_slack, other, pop_eviction_meets - meets_before, allowed, seen, round_worst,
+                     round_worst_limit));
+    endtask
+
+    // Pushout runs that empty the class 0 queue that the scheduler has just
+    // picked, at offsets across the start of the run
+    task pushout_empties_pick(utm_env env);
+      int round = 0;
+      string offsets = "";
+      env.watchdog = 1_500_000;
+      for (int offset = -4; offset <= 8 && error_count < error_limit; offset++)
+        pick_round(env, round++, 1, 6, offset, 0);
+      for (int offset = -4; offset <= 8 && error_count < error_limit; offset += 2)
+        pick_round(env, round++, 2, 12, offset, 0);
+
+      // The model places every pop that may fall in a run before each of its
+      // victims, so these rounds leave at 10 Gb/s to keep the pops around a
+      // run of 12 victims few enough for it
+      for (int offset = -4; offset <= 8 && error_count < error_limit; offset += 4)
+        pick_round(env, round++, 3, 12, offset, utm_test_pkg::Rate10G);
+      foreach (offsets_seen[o]) offsets = {offsets, (offsets == "") ? "" : " ", $sformatf("%0d", o)};
+      note($sformatf({"empties pick: %0d rounds at offsets %s, %0d refused pops on an emptied queue, %0d in the ",
+                      "zero slack, %0d other; %0d first beats checked, %0d late, worst %0d cycles from the request ",
+                      "against %0d (%s); %0d runs checked, %0d late, worst %0d cycles against %0d"},
+                     round, offsets, picks_emptied, picks_in_slack, picks_unexplained, beats_checked, beats_late,
+                     beats_worst, beats_worst_limit, beats_worst_text, runs_checked, runs_late, run_worst,
+                     run_worst_limit));
+      if (beats_late > 3) fail($sformatf("%0d class 0 first beats in all came after their limit", beats_late));
+      if (beats_checked == 0) fail("no class 0 first beat was checked");
+      if (runs_checked == 0) fail("no pushout run was checked");
+      if (picks_emptied == 0) fail("no pop met the eviction that emptied its queue, so the case is not reached");
     endtask
   endclass
 
   string link_names[$] = '{"link_error_burst", "link_error_train", "refused_pop_decision",
-                              "pushout_own_queue"};
+                              "pushout_own_queue", "pushout_empties_pick"};
 
   function automatic bit link_test_known(string name);
     foreach (link_names[i]) if (link_names[i] == name) return 1;
@@ -739,6 +1090,7 @@ package utm_link_test_pkg;
       "link_error_train": tests.link_error_train(env);
       "refused_pop_decision": tests.refused_pop_decision(env);
       "pushout_own_queue": tests.pushout_own_queue(env);
+      "pushout_empties_pick": tests.pushout_empties_pick(env);
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask

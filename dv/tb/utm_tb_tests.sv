@@ -866,6 +866,23 @@ package utm_test_pkg;
   bit commit_in_run;
   int commit_link_queue;
 
+  // Admission answers and refused pops, kept by the same monitor while a test
+  // sets log_queue_events. The cycles are those of the monitor's edges.
+  typedef struct {
+    longint request;
+    longint answer;
+    int victims;
+  } answer_t;
+
+  typedef struct {
+    int queue;
+    longint taken;
+  } refused_pop_t;
+
+  bit log_queue_events;
+  answer_t answer_log[$];
+  refused_pop_t refused_log[$];
+
   // 64-byte video every four cycles, each evicting one 64-byte packet, then
   // storms that need two and four victims an arrival. The time a run takes is
   // specified from the cycle admission takes the request, which the ports do

@@ -1,4 +1,4 @@
-// Map walk reads near queue operations, and pushout answer times, for the walk and storm tests
+// Map walk reads near queue operations, pushout answer times and refused pops, for the walk, storm and pick tests
 module utm_tb_walk_cover
   import utm_pkg::*;
   import utm_test_pkg::*;
@@ -97,6 +97,7 @@ module utm_tb_walk_cover
           automatic queue_t q = pop_queue.pop_front();
           automatic longint t = pop_cycle.pop_front();
           if (pop.accepted) operation(WalkNearPop, int'(q), t);
+          else if (log_queue_events) refused_log.push_back('{queue: int'(q), taken: t});
         end
       end
       if (pop.valid && pop.ready) begin
@@ -138,6 +139,8 @@ module utm_tb_walk_cover
         answer_count[slot]++;
         answer_cycles[slot] += now - request_cycle;
         if (now - request_cycle > answer_longest[slot]) answer_longest[slot] = now - request_cycle;
+        if (log_queue_events)
+          answer_log.push_back('{request: request_cycle, answer: now, victims: victims});
       end
       link_waiting = qlink.valid && !qlink.ready;
       link_waiting_queue = int'(qlink.queue);
