@@ -508,6 +508,9 @@ Requests that meet
    Pop and eviction of the same packet           The one executed first takes it and the other is refused. The
                                                  packet either leaves or is counted as a pushout, never both.
                                                  Which one wins is free.
+   Pop and a run that evicts from its queue      The pop is executed between two of the run's victims and
+                                                 waits at most three cycles for them. It takes the head packet
+                                                 unless the row above or the pop slack (see Pushout) refuses it.
    Link and pop on one queue                     Executed one after the other. A pop after the link sees the
                                                  new packet. The order is free.
    Link into a victim class and a run            The link waits until the run ends.
