@@ -111,13 +111,17 @@ module utm_qmgr_rules
   assign busy = stage_valid && stage_allowed && (!stage_unlink || unlink.confirm);
   assign left_count = qstate.pkt_count[stage_queue] - 1'b1;
 
-  // Grants: one operation a cycle, none on a queue that its descriptor cycle
-  // may shrink. An unlink waits only for an unlink of its queue.
+  // Grants: one operation a cycle. A link waits for any removal from its queue
+  // in its descriptor cycle, while a pop waits only for a pop of its queue and
+  // an unlink only for an unlink of its queue. A pop or unlink taken behind the
+  // other kind on its queue is judged in its own descriptor cycle, on the queue
+  // as that one left it.
   assign pop_guarded = cls.walk_guard &&
       ((pop.queue == cls.walk_queue) || (pop.queue == cls.walk_queue + 1'b1));
   assign link_eligible = qlink.valid && !cls.link_hold[cls.queue_class[qlink.queue]] &&
       !(busy && (stage_queue == qlink.queue));
-  assign pop_eligible = pop.valid && !pop_guarded && !(busy && (stage_queue == pop.queue));
+  assign pop_eligible = pop.valid && !pop_guarded &&
+      !(busy && !stage_unlink && (stage_queue == pop.queue));
   assign unlink_eligible = unlink.valid && !(busy && stage_unlink && (stage_queue == unlink.queue));
 
   // Queue registers one cycle on. A removal that leaves two or more packets
