@@ -661,6 +661,30 @@ module utm_formal_props
     end
   end
 
+  // A pop taken in the descriptor cycle of an unlink of its queue, with both accepted
+  logic   unlink_staged;
+  queue_t unlink_staged_queue;
+  logic   pop_behind_unlink;
+  logic   pop_behind_evict;
+  logic   seen_pop_behind_unlink;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unlink_staged          <= 1'b0;
+      pop_behind_unlink      <= 1'b0;
+      pop_behind_evict       <= 1'b0;
+      seen_pop_behind_unlink <= 1'b0;
+    end else begin
+      unlink_staged <= unlink.valid && unlink.ready;
+      pop_behind_unlink <= unlink_staged && pop.valid && pop.ready &&
+          (pop.queue == unlink_staged_queue);
+      pop_behind_evict <= pop_behind_unlink && unlink.done && unlink.accepted;
+      seen_pop_behind_unlink <= seen_pop_behind_unlink ||
+          (pop_behind_evict && pop.done && pop.accepted);
+    end
+    unlink_staged_queue <= unlink.queue;
+  end
+
 `ifdef UTM_FORMAL_REACH
   // Each of these fails when the run reaches the events, as it must
   reach_cells :
@@ -682,6 +706,8 @@ module utm_formal_props
   assert property (@(posedge clk) (!rst_n || (queue_at_bound == '0)));
   reach_refused_wait :
   assert property (@(posedge clk) (!rst_n || !(audio_shaped && waited_past_refusal[0])));
+  reach_pop_behind_unlink :
+  assert property (@(posedge clk) (!rst_n || !seen_pop_behind_unlink));
 `endif
 
 `ifdef UTM_FORMAL_PROGRESS

@@ -8,6 +8,7 @@ egress_user port
 reach_queues writer
 reach_egress port
 reach_count alone
+reach_rules writer
 
 [options]
 count: mode prove
@@ -20,9 +21,11 @@ egress_user: depth 28
 reach_queues: depth 16
 reach_egress: depth 25
 reach_count: depth 31
+reach_rules: depth 16
 reach_queues: expect fail
 reach_egress: expect fail
 reach_count: expect fail
+reach_rules: expect fail
 timeout 1800
 
 [engines]
@@ -50,6 +53,7 @@ egress_user: chformal -assert -remove t:$check c:u_props.order_egress_user %d
 reach_queues: chformal -assert -remove t:$check c:u_props.reach_order %d
 reach_egress: chformal -assert -remove t:$check c:u_props.reach_egress %d
 reach_count: chformal -assert -remove t:$check c:reach_full_queue %d
+reach_rules: chformal -assert -remove t:$check c:u_props.reach_pop_behind_unlink %d
 # Each task must keep exactly the assertions it names
 queues: select -assert-count 5 c:u_props.order_*
 rules: select -assert-count 1 c:u_props.order_*
@@ -60,6 +64,7 @@ egress_user: select -assert-count 1 c:u_props.order_*
 reach_queues: select -assert-count 1 c:u_props.reach_*
 reach_egress: select -assert-count 1 c:u_props.reach_*
 reach_count: select -assert-count 1 c:reach_*
+reach_rules: select -assert-count 1 c:u_props.reach_*
 
 [files]
 rtl rtl
