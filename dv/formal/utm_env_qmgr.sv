@@ -41,8 +41,9 @@ module utm_env_qmgr
     end
   end
 
-  // One operation per cycle, none on the queue in its descriptor cycle
-  assign pop_go = rst_n && pop.valid && grant && !(stage_valid && (stage_queue == pop.queue));
+  // One operation per cycle. A pop waits only for a pop of its queue in its
+  // descriptor cycle, and one behind an eviction sees the count it left.
+  assign pop_go = rst_n && pop.valid && grant && !(stage_valid && stage_pop && (stage_queue == pop.queue));
   assign evict_go = rst_n && evict && !pop_go && (count[evict_queue] != '0) &&
       !(stage_valid && (stage_queue == evict_queue));
   assign link_go = rst_n && link && !pop_go && !evict_go &&
