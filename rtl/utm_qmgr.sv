@@ -36,12 +36,12 @@ module utm_qmgr
   };
 
   // Queue registers
-  cell_t                      head                    [NumQueues];
-  len_t                       head_length             [NumQueues];
-  cell_t                      tail                    [NumQueues];
-  len_t                       tail_length             [NumQueues];
-  count_t                     pkt_count               [NumQueues];
-  count_t                     cell_count              [NumQueues];
+  cell_t                      head                [NumQueues];
+  len_t                       head_length         [NumQueues];
+  cell_t                      tail                [NumQueues];
+  len_t                       tail_length         [NumQueues];
+  count_t                     pkt_count           [NumQueues];
+  count_t                     cell_count          [NumQueues];
   logic       [NumQueues-1:0] nonempty;
 
   // Arbitration
@@ -100,8 +100,8 @@ module utm_qmgr
   logic       [NumQueues-1:0] stage_select;
   cell_t                      stage_first;
   len_t                       stage_length;
-  desc_t                      stage_forward_data      [        2];
-  desc_t                      stage_forward_mask      [        2];
+  desc_t                      stage_forward_data  [        2];
+  desc_t                      stage_forward_mask  [        2];
   desc_t                      forward_pick_data;
   desc_t                      forward_pick_mask;
   desc_t                      read_desc;
@@ -114,13 +114,13 @@ module utm_qmgr
   cell_t                      read_addr;
   desc_t                      ram_rd_data;
   logic       [          1:0] write_valid;
-  cell_t                      write_addr              [        2];
-  logic       [DescWidth-1:0] write_data              [        2];
-  logic       [DescWidth-1:0] write_mask              [        2];
+  cell_t                      write_addr          [        2];
+  logic       [DescWidth-1:0] write_data          [        2];
+  logic       [DescWidth-1:0] write_mask          [        2];
   logic                       write_room;
-  cell_t                      candidate_addr          [        2];
-  logic       [DescWidth-1:0] forward_data            [        2];
-  logic       [DescWidth-1:0] forward_mask            [        2];
+  cell_t                      candidate_addr      [        2];
+  logic       [DescWidth-1:0] forward_data        [        2];
+  logic       [DescWidth-1:0] forward_mask        [        2];
   logic                       ram_wr_en;
   cell_t                      ram_wr_addr;
   logic       [DescWidth-1:0] ram_wr_data;

@@ -197,7 +197,8 @@ module utm_qmgr_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       pop_valid && !pop_ready |-> unlink_taken || link_taken || pop_guarded ||
       (stage_holds && !stage_unlink && stage_queue == pop_queue))
-  else $error("pop of queue %0d held back with no unlink, link, guard or pop of its queue", pop_queue);
+  else
+    $error("pop of queue %0d held back with no unlink, link, guard or pop of its queue", pop_queue);
 
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid && stage_unlink |=> unlink_done)
   else $error("unlink in its descriptor cycle not answered");

@@ -225,9 +225,9 @@ module utm_sched_sva
   // A new decision takes a non-empty queue with a positive deficit, or a queue
   // that an eviction strobed in this cycle or the one before may have emptied
   // under the pick
-  logic evicted_before;
+  logic   evicted_before;
   queue_t evicted_queue_before;
-  logic pick_evicted;
+  logic   pick_evicted;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
