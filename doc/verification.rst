@@ -86,6 +86,18 @@ Links and pops change only in-flight cells and which packets can be victims,
 so the model enumerates them only for a pushout arrival and only in its victim
 classes. Releases are enumerated for every decision.
 
+Pops that may land inside a pushout run are taken in the order the packets
+left, each one between two victim steps or after the run. A long run with
+several pops of its victim class has a great many such orders, but most of
+them reach the same state, because a pop takes the head of its queue and a
+victim the tail. Within one scenario the victims taken so far, in order, and
+the number of the run's pops taken fix the slack, the in-flight cells, the
+popped and evicted packets and the round-robin pointers, so the model expands
+each such pair once. The work then grows with the victims times the pops. A
+scenario that still needs more than 4,096 states fails the test, because the
+model can no longer follow the design, and each test reports the most states
+that one scenario needed.
+
 A COMMIT that passes the register-side check can still be refused by
 admission, which checks its lossless pools against the cells in use. Each
 branch keeps the COMMITs it has reached and those it refused, and decides with

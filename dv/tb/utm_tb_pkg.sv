@@ -58,6 +58,7 @@ package utm_tb_pkg;
   localparam int RunCycles = 160;
   localparam int MaxBranches = 64;
   localparam int MaxUncertain = 10;
+  localparam int MaxRunWork = 4096;
   localparam int HistoryDepth = 65536;
   localparam longint Never = 64'h3FFF_FFFF_FFFF_FFFF;
   localparam int SignatureBytes = 8;
@@ -710,6 +711,7 @@ package utm_tb_pkg;
     bit popped[int];
     bit evicted[int];
     int victims[$];
+    string victim_key;
     int next_run_pop;
     int slack;
 
@@ -722,9 +724,16 @@ package utm_tb_pkg;
       c.popped = popped;
       c.evicted = evicted;
       c.victims = victims;
+      c.victim_key = victim_key;
       c.next_run_pop = next_run_pop;
       c.slack = slack;
       return c;
+    endfunction
+
+    // Within one decision the victims in order and the pops of the run taken
+    // so far fix every other field, whatever order the two came in
+    function string key();
+      return $sformatf("%0d/%s", next_run_pop, victim_key);
     endfunction
   endclass
 
@@ -941,6 +950,7 @@ package utm_tb_pkg;
     int forks;
     int merged;
     int most_branches;
+    int worst_run_work;
     int covers[string];
     utm_coverage cov;
     longint class_bytes[NumClasses];
@@ -1660,6 +1670,7 @@ package utm_tb_pkg;
       int t;
       int work = 0;
       utm_trial open[$];
+      bit expanded[string];
       o.klass = c;
       o.version = version;
       o.in_use = stamp_in_use;
@@ -1691,8 +1702,23 @@ package utm_tb_pkg;
             int victim = -1;
             int victim_class = -1;
             int victim_queue = -1;
+            string key;
+
+            // Pops that cannot land in the run
+            while (trial.next_run_pop < in_run.size()) begin
+              int id = in_run[trial.next_run_pop].id;
+              if (st.status[id] != StAdmitted || st.stage[id] >= StagePopped || trial.popped.exists(id))
+                trial.next_run_pop++;
+              else break;
+            end
+
+            // Interleavings that reach one state are expanded once
+            key = trial.key();
+            if (expanded.exists(key)) continue;
+            expanded[key] = 1;
             work++;
-            if (work > 4096) begin
+            if (work > worst_run_work) worst_run_work = work;
+            if (work > MaxRunWork) begin
               fail($sformatf("%s: pushout scenarios past the model's limit", p.describe()));
               break;
             end
@@ -1708,13 +1734,7 @@ package utm_tb_pkg;
               continue;
             end
 
-            // A later pop may land prior this victim step
-            while (trial.next_run_pop < in_run.size()) begin
-              int id = in_run[trial.next_run_pop].id;
-              if (st.status[id] != StAdmitted || st.stage[id] >= StagePopped || trial.popped.exists(id))
-                trial.next_run_pop++;
-              else break;
-            end
+            // A later pop may land ahead of this victim step
             if (trial.next_run_pop < in_run.size()) begin
               int id = in_run[trial.next_run_pop].id;
               int k = st.charged[id];
@@ -1758,6 +1778,7 @@ package utm_tb_pkg;
             end
             trial.evicted[victim] = 1;
             trial.victims.push_back(victim);
+            trial.victim_key = {trial.victim_key, $sformatf("%0d,", victim)};
             trial.victim_last[victim_class] = victim_queue;
             trial.occupancy[victim_class] -= packets[victim].cells();
             open.push_back(trial);
@@ -2801,8 +2822,10 @@ package utm_tb_pkg;
 
     function string summary();
       string text = $sformatf({"%0d decisions, %0d with several possible outcomes, %0d forks, %0d merged, ",
-                               "at most %0d open, %0d reads settled in windows, %0d of them exact"},
-                              decisions, ambiguous, forks, merged, most_branches, probes, exact_reads);
+                               "at most %0d open, at most %0d run states in one scenario (limit %0d), ",
+                               "%0d reads settled in windows, %0d of them exact"},
+                              decisions, ambiguous, forks, merged, most_branches, worst_run_work, MaxRunWork,
+                              probes, exact_reads);
       if (probes > 0) begin
         read_kind_e kind = kind.first();
         text = {text, " ("};
