@@ -380,9 +380,9 @@ under their own names.
    audio_behind_jumbo_100m      The same with the jumbo in class 0, a DWRR class            as above
    audio_behind_pushout         Audio into an empty queue right ahead of a 9,216-byte       latency under serialization of
                                 video arrival that evicts 72 one-cell packets from the      9,216 bytes plus 100 cycles
-                                tail of queue 0, whose head is a 9,216-byte packet, with    (known issue, 3,478 cycles of
-                                video filling the rest of the buffer. Class 0 and audio     3,417 at 10 Gb/s and 13,432 of
-                                are released from 6 cycles before the audio's last beat     13,371 at 2.5 Gb/s)
+                                tail of queue 0, whose head is a 9,216-byte packet, with
+                                video filling the rest of the buffer. Class 0 and audio
+                                are released from 6 cycles before the audio's last beat
                                 to 3 after at 10 Gb/s, and 1 before and at it at 2.5
                                 Gb/s, each from reset, with the port shaper at the port
                                 rate and burst 0
@@ -658,6 +658,8 @@ larger figure.
                                shaper and 3,357 without it
    audio_behind_control_100m   worst 331,879 cycles                331,957 cycles
    audio_behind_jumbo_100m     worst 331,879 cycles                331,957 cycles
+   audio_behind_pushout        worst 3,339 cycles at 10 Gb/s and   3,417 and 13,371 cycles
+                               13,289 at 2.5 Gb/s
    audio_no_drop_100m          no drop, peak 639 of 832 cells      no drop
    audio_no_drop_2g5           no drop, peak 635 of 832 cells      no drop
    audio_no_drop_10g           no drop, peak 621 of 832 cells      no drop
@@ -665,6 +667,8 @@ larger figure.
    video_storm                 4.00 cycles per arrival, answer     4 cycles
                                3 cycles after the request
    video_storm_share           17 class-1 packets in 1,199 cycles  10 packets, the test's minimum
+   pushout_own_queue           467 first beats, worst 11 cycles    22 cycles, the test's limit
+                               from the request
    pool_overclaim              longest ingress stall 0 cycles      208 cycles, the test's limit
    utilization_10g             1.000                               0.99
    dwrr_shares                 largest class error 0.3 %           2 %
@@ -694,9 +698,15 @@ top_audio_latency_10g top_audio_latency_10g_unshaped top_audio_latency_2g5 top_s
 top_map_walk_offsets"`` on both simulators, which gave the other three ``audio_latency``
 rows at 10 Gb/s and 2.5 Gb/s their figures above again. Its worst waits came 8 cycles
 after the last beat of the jumbo ahead with the port shaper and 31 cycles before it
-without. ``pushout_own_queue`` and ``audio_behind_pushout`` are the top-level
-tests listed as known failures, because a pushout run that evicts from the
-queue of an offered pop holds that pop for the whole run. An earlier state of the design failed ``video_storm_share``, where
+without. The rows of ``audio_behind_pushout`` and ``pushout_own_queue`` come
+from ``make test`` of those two, ``pop_at_pushout``, ``video_storm``,
+``video_storm_share``, ``storm_refused_pops``, ``refused_pop_decision``,
+``storm_exhaust``, ``storm_egress`` and ``random_mix``. All ten passed on
+both simulators, which gave these two rows the same figures. Before the queue
+manager took a pop between the victims of a run that evicts from its queue, it
+held that pop for the whole run, and both tests failed, audio by 61 cycles
+over its target and class 0 with first beats up to 154 cycles after the
+request. An earlier state of the design failed ``video_storm_share``, where
 classes 1 and 2 sent two packets in the storm although their pops fit the pop
 slack, and the test now guards that case.
 
