@@ -29,7 +29,10 @@ egress fields after the walk rather than at the check was read the same way
 after its RTL had been written, and added L7 and L8. The rewrite of the
 Scheduling decision row that counts those cycles was read the same way, from
 the specification and from the RTL, and added L9 and L10. The reading of the
-RTL also found L11, a fault of the tree before it. The table keeps each case,
+RTL also found L11, a fault of the tree before it. The change that mends L11
+was read the same way before its RTL and added L12. Two proposals to mend L12
+were read the same way. Their readings found L13, a fault of the tree, and
+L14 in the proposals, which were therefore not made. The table keeps each case,
 the fix that went into the plan and the specification, and the test or run that
 covers it. Test names are those of the test list, and a run is named by its
 make target.
@@ -205,10 +208,31 @@ make target.
          port bucket is below zero), as can a pause_rx bit
          that rises after the request, so no decision can
          meet the row.
-   L11   A pushout run that takes its victims from the       serious   None. The design is unchanged, and the fault is        top_pushout_own_queue and top_audio_behind_pushout, both
-         queue of an offered pop holds the pop for the                 listed in the known issues of the README.              listed as failing
-         whole run, since unlinks go first and keep their
-         queue busy for a cycle, and audio that becomes
-         eligible meanwhile waits for that pop and the
-         packet it takes.
+   L11   A pushout run that takes its victims from the       serious   A pop no longer waits for an unlink of its queue in    top_pushout_own_queue, top_audio_behind_pushout,
+         queue of an offered pop holds the pop for the                 the descriptor cycle. It is judged after that unlink,  top_pushout_empties_pick, qmgr_unit (test_pop_after_unlink,
+         whole run, since unlinks go first and keep their              as an unlink behind a pop already was, so a run        test_pop_hold_bound)
+         queue busy for a cycle, and audio that becomes                leaves it the cycles between its victims. The
+         eligible meanwhile waits for that pop and the                 scheduler no longer holds a pop for two cycles after
+         packet it takes.                                              each eviction of its queue. A pop of a queue that an
+                                                                       eviction has just emptied is refused.
+   L12   A refused pop costs 5 cycles from its offer to the  serious   None. Taking pops ahead of links bounds the wait to    not covered by a test
+         next only when it is taken in the cycle it is                 one cycle, but a trial of it missed the clock in
+         offered. In a run that unlinks every second cycle             synthesis and it was taken out. Leaving the refused
+         the next offer falls on an unlink and waits a                 queue out of the pick in its outcome cycle saves the
+         cycle, or three when a link wins the free cycle,              other cycle, but its readings found L13 and L14, so
+         so a train of refused pops of a victim class goes             it was not made. Listed in the known issues of the
+         past the 5 cycles for each of them that the                   README.
+         Scheduling decision row allows.
+   L13   A pop refused while its queue is the only usable    serious   None. Listed in the known issues of the README.        not covered by a test (a_decision_window of utm_sched_sva
+         one costs 8 cycles. The scheduler marks the queue,                                                                   does not count the cycles in which the scheduler's
+         its register of eligible classes falls to zero,                                                                      register of eligible classes is zero)
+         and the mark is cleared through that register,
+         while the specification counts those cycles,
+         because the class still holds packets.
+   L14   A proposal for L12 and L13 left a newly refused     serious   The proposal was not made.                             none, since the design does not contain it
+         queue unmarked when no class is eligible without
+         it, but kept the earlier marks, so a queue marked
+         earlier stayed out of the decisions, and the
+         scheduler sent queue 9 where the rules choose
+         queue 8.
    ====  ==================================================  ========  =====================================================  ============================================================

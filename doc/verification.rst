@@ -1017,9 +1017,9 @@ manager has a choice.
    ==================  ======================================================================
    Grant               At most one link, pop or unlink a cycle. A link waits while its
                        class is held or its queue is in a descriptor cycle that will
-                       shrink it. A pop waits for the walk guard and for such a
-                       descriptor cycle. An unlink is taken at once unless an unlink of
-                       its queue is in its descriptor cycle.
+                       shrink it. A pop waits for the walk guard and for a pop of its
+                       queue in its descriptor cycle. An unlink is taken at once unless
+                       an unlink of its queue is in its descriptor cycle.
    Descriptor cycle    The cycle after a pop or unlink is taken. A pop is accepted when
                        its queue holds a packet and, under the pop slack of a run, its
                        head's cells fit the slack less the cells of a limited pop
@@ -1448,6 +1448,8 @@ by side), which the faster simulation of the model more than repays.
                          packet out
    order_reach_count     A queue of 16 packets, on the queue       reach        31     reached at step 30  5
                          manager alone
+   order_reach_rules     A pop accepted right behind an accepted   reach        16     reached at step 13  13
+                         unlink of its queue
    pushout_classes       Runs only for pushout arrivals, unlinks   BMC          42     pass                27
                          only in a run, victims of lower lossy
                          classes
