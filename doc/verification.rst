@@ -669,6 +669,9 @@ larger figure.
    video_storm_share           17 class-1 packets in 1,199 cycles  10 packets, the test's minimum
    pushout_own_queue           467 first beats, worst 11 cycles    22 cycles, the test's limit
                                from the request
+   pushout_empties_pick        102 first beats, worst 28 cycles    32 cycles, the test's limit
+                               from the request, 40 pops refused
+                               on an emptied queue
    pool_overclaim              longest ingress stall 0 cycles      208 cycles, the test's limit
    utilization_10g             1.000                               0.99
    dwrr_shares                 largest class error 0.3 %           2 %
@@ -698,15 +701,9 @@ top_audio_latency_10g top_audio_latency_10g_unshaped top_audio_latency_2g5 top_s
 top_map_walk_offsets"`` on both simulators, which gave the other three ``audio_latency``
 rows at 10 Gb/s and 2.5 Gb/s their figures above again. Its worst waits came 8 cycles
 after the last beat of the jumbo ahead with the port shaper and 31 cycles before it
-without. The rows of ``audio_behind_pushout`` and ``pushout_own_queue`` come
-from ``make test`` of those two, ``pop_at_pushout``, ``video_storm``,
-``video_storm_share``, ``storm_refused_pops``, ``refused_pop_decision``,
-``storm_exhaust``, ``storm_egress`` and ``random_mix``. All ten passed on
-both simulators, which gave these two rows the same figures. Before the queue
-manager took a pop between the victims of a run that evicts from its queue, it
-held that pop for the whole run, and both tests failed, audio by 61 cycles
-over its target and class 0 with first beats up to 154 cycles after the
-request. An earlier state of the design failed ``video_storm_share``, where
+without. The rows of ``audio_behind_pushout``, ``pushout_own_queue`` and
+``pushout_empties_pick`` come from one ``make test`` of the whole list, with
+the same figures on both simulators. An earlier state of the design failed ``video_storm_share``, where
 classes 1 and 2 sent two packets in the storm although their pops fit the pop
 slack, and the test now guards that case.
 
