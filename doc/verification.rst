@@ -731,11 +731,9 @@ simulators. These offsets grew by three
 cycles with the read latency of the data buffer. The worst latency is that of
 the first waiting sample.
 
-``make coverage`` merged the 74 Verilator runs of ``make test`` that leave
-coverage data (the runs of ``pushout_own_queue`` and ``audio_behind_pushout``
-stop at their first failed assertion and leave none) in the six-core run of
-``.ci/run`` and measured 99.8 % of the RTL's lines (1,987 of
-1,990) and 99.7 % of its branches (724 of 726), with no exclusion. It hit all
+``make coverage`` merged the 77 Verilator runs of ``make test`` in the
+six-core run of ``.ci/run`` and measured 99.8 % of the RTL's lines (1,983 of
+1,986) and 99.7 % of its branches (732 of 734), with no exclusion. It hit all
 52 cover points: the 44 bins of the covergroups and the eight cover properties
 of the bound proof checkers, of which ``reach_queue_bound`` is reached only by
 ``queue_bound``. The three lines missed are default arms of case statements,
@@ -1419,87 +1417,87 @@ by side), which the faster simulation of the model more than repays.
    Task                  Properties                                Mode         Depth  Result              Processor
                                                                                                            seconds
    ====================  ========================================  ===========  =====  ==================  =========
-   cells_offer           An offered cell is free                   BMC          27     pass                37
-   cells_one_packet      Every used cell is in one live packet     BMC          19     pass                142
-   cells_events          Opens, chains, links, handoffs,           BMC          16     pass                148
+   cells_offer           An offered cell is free                   BMC          27     pass                69
+   cells_one_packet      Every used cell is in one live packet     BMC          19     pass                157
+   cells_events          Opens, chains, links, handoffs,           BMC          16     pass                204
                          evictions, releases and splices name
                          whole packets in the right state
-   cells_ingress         All 13 cell checks with the real ingress  BMC          16     pass                25
-   cells_reach           A link, a discard, a release and an       reach        14     reached at step 13  6
+   cells_ingress         All 13 cell checks with the real ingress  BMC          16     pass                42
+   cells_reach           A link, a discard, a release and an       reach        14     reached at step 13  10
                          eviction splice
-   cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  42
-   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                291
+   cells_reach_recycle   A returned cell taken again               reach        30     reached at step 28  68
+   order_queues          Counts, heads, tails and cells of every   BMC          16     pass                506
                          queue, pops at the head, evictions at
                          the tail
-   order_rules           The rules of the queue manager stand-in   BMC          16     pass                100
+   order_rules           The rules of the queue manager stand-in   BMC          16     pass                193
                          on the queue manager
-   order_count           Packet count and non-empty flag of every  k-induction  none   pass                5
+   order_count           Packet count and non-empty flag of every  k-induction  none   pass                7
                          queue, on the queue manager alone, with
                          ``lemma_held``
-   order_egress          Packets leave whole, in handoff order,    BMC          24     pass                12
+   order_egress          Packets leave whole, in handoff order,    BMC          24     pass                22
                          with their TKEEP
-   order_egress_user     Queue and class on the first beat         BMC          28     pass                9
-   order_reach_queues    A pop and an eviction of a queue of two   reach        16     reached at step 15  6
+   order_egress_user     Queue and class on the first beat         BMC          28     pass                17
+   order_reach_queues    A pop and an eviction of a queue of two   reach        16     reached at step 15  9
                          packets
-   order_reach_egress    A pop of a queue of two packets and a     reach        25     reached at step 24  14
+   order_reach_egress    A pop of a queue of two packets and a     reach        25     reached at step 24  23
                          packet out
-   order_reach_count     A queue of 16 packets, on the queue       reach        31     reached at step 30  5
+   order_reach_count     A queue of 16 packets, on the queue       reach        31     reached at step 30  10
                          manager alone
-   order_reach_rules     A pop accepted right behind an accepted   reach        16     reached at step 13  13
+   order_reach_rules     A pop accepted right behind an accepted   reach        16     reached at step 13  9
                          unlink of its queue
-   pushout_classes       Runs only for pushout arrivals, unlinks   BMC          42     pass                27
+   pushout_classes       Runs only for pushout arrivals, unlinks   BMC          42     pass                31
                          only in a run, victims of lower lossy
                          classes
-   pushout_apart         Victims neither written nor read, and     BMC          26     pass                23
+   pushout_apart         Victims neither written nor read, and     BMC          26     pass                33
                          the tail of their queue
-   pushout_reach         An eviction                               reach        24     reached at step 23  14
-   fit_decide_state      Admission's pools, map copies, control    k-induction  none   pass                1
+   pushout_reach         An eviction                               reach        24     reached at step 23  22
+   fit_decide_state      Admission's pools, map copies, control    k-induction  none   pass                3
                          state and counter enables
-   fit_decide_sums       F, s, the total check and the parts of    k-induction  none   pass                3
+   fit_decide_sums       F, s, the total check and the parts of    k-induction  none   pass                5
                          the reach in the decision cycle
-   fit_decide_margin     The reach and its folds add up to         k-induction  none   pass                2
+   fit_decide_margin     The reach and its folds add up to         k-induction  none   pass                4
                          F + E(c)
-   fit_decide            Refused exactly when F + E(c) < s, no     k-induction  none   pass                6
+   fit_decide            Refused exactly when F + E(c) < s, no     k-induction  none   pass                10
                          run for a refusal, victim classes,
                          admission alone
-   fit_decide_reach      A refusal for want of room and a run      reach        24     reached at step 22  18
+   fit_decide_reach      A refusal for want of room and a run      reach        24     reached at step 22  25
                          start
-   fit_run               Unlinks only for a request, confirmed     k-induction  none   pass                1
+   fit_run               Unlinks only for a request, confirmed     k-induction  none   pass                2
                          only in a run, lower victims, the run
                          ends on the victim that meets the
                          shortfall, pushout alone
-   fit_run_reach         A run ending on its second victim and an  reach        16     reached at step 12  1
+   fit_run_reach         A run ending on its second victim and an  reach        16     reached at step 12  2
                          unconfirmed speculative unlink
    fit_counts            Counters within the buffer and equal to   k-induction  none   no answer           \-
                          the ghost sums, against the stand-in,
                          with the lemmas
-   fit_unfit             An arrival that cannot fit is refused,    BMC          22     pass                138
+   fit_unfit             An arrival that cannot fit is refused,    BMC          22     pass                178
                          against the stand-in
-   fit_keeps             A refused arrival evicts nothing,         BMC          38     pass                10
+   fit_keeps             A refused arrival evicts nothing,         BMC          38     pass                15
                          evictions only for an arrival
-   fit_start             A run starts only when the arrival fits   BMC          23     pass                78
+   fit_start             A run starts only when the arrival fits   BMC          23     pass                112
                          with evictions
-   fit_reach             A refusal and an admission after a run    reach        28     reached at step 27  22
-   progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                14
+   fit_reach             A refusal and an admission after a run    reach        28     reached at step 27  41
+   progress_queue_64     Queue bound with refusals, every queue    k-induction  none   pass                32
                          quantum 64 bytes (N = 10)
-   progress_queue_2048   Queue bound with refusals, every queue    k-induction  none   pass                28
+   progress_queue_2048   Queue bound with refusals, every queue    k-induction  none   pass                64
                          quantum 2,048 bytes (N = 65)
-   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  21
-   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                477
+   progress_reach_queue  A queue waits its whole bound             reach        24     reached at step 15  34
+   progress_bound_queue  Queue bound with refusals, with the real  BMC          31     pass                691
                          queue manager
-   progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                66
+   progress_bound_class  Class 0 within 3 decisions, audio within  BMC          32     pass                98
                          1, each with its refusal term, through
                          refused pops, with the queue manager
-   progress_reach        Waits of class 0 and of audio             reach        30     reached at step 20  14
-   progress_reach_class  A wait of class 0 through a refused pop,  reach        32     reached at step 19  15
+   progress_reach        Waits of class 0 and of audio             reach        30     reached at step 20  18
+   progress_reach_class  A wait of class 0 through a refused pop,  reach        32     reached at step 19  18
                          with audio shaped
    ====================  ========================================  ===========  =====  ==================  =========
 
-The processor seconds in the table add up to 1,821, and ``fit_counts`` adds
-about 840, so the target needs about 44 processor minutes, or about 20 minutes
-of wall time on two cores. ``fit_start`` runs to 23 steps, fewer than the 28 at
-which ``fit_reach`` sees its events, so its depth does not show that it reaches
-a refusal.
+The processor seconds in the table add up to 2,784, and ``fit_counts`` adds
+about 840, so the target needs about 60 processor minutes. On two cores it took
+27 minutes of wall time in the two-core run of ``.ci/run``. ``fit_start`` runs
+to 23 steps, fewer than the 28 at which ``fit_reach`` sees its events, so its
+depth does not show that it reaches a refusal.
 
 Cells and queue order stay bounded. The free list runs through the buffer
 manager's link RAM and the packet lists through the queue manager's descriptor
