@@ -871,7 +871,6 @@ package utm_test_pkg;
   typedef struct {
     longint request;
     longint answer;
-    int victims;
   } answer_t;
 
   typedef struct {

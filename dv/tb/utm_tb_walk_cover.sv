@@ -140,7 +140,7 @@ module utm_tb_walk_cover
         answer_cycles[slot] += now - request_cycle;
         if (now - request_cycle > answer_longest[slot]) answer_longest[slot] = now - request_cycle;
         if (log_queue_events)
-          answer_log.push_back('{request: request_cycle, answer: now, victims: victims});
+          answer_log.push_back('{request: request_cycle, answer: now});
       end
       link_waiting = qlink.valid && !qlink.ready;
       link_waiting_queue = int'(qlink.queue);
